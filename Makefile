@@ -1,0 +1,53 @@
+# Batiscan-BSU build and check targets
+SHELL := /bin/bash
+BUILD ?= build
+RTL_F := rtl/bsu_rtl.f
+TOP := bsu_top
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+# NUM_HEADS MAX_COLS ECHOES KERNEL_RADIUS of every shipped build
+BUILDS := 2:512:3:2 1:512:3:2 4:1024:4:2 1:64:1:1 3:256:2:1 4:64:4:1
+
+build_params = $(word $(2),$(subst :, ,$(1)))
+gparams = -GNUM_HEADS=$(call build_params,$(1),1) -GMAX_COLS=$(call build_params,$(1),2) \
+          -GECHOES=$(call build_params,$(1),3) -GKERNEL_RADIUS=$(call build_params,$(1),4)
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab clean
+
+all: lint test elab
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP) $(call gparams,$$b); \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  slang -q -f $(RTL_F) --top $(TOP) $(call gparams,$$b); \
+	done
+
+test: test-model test-unit test-top
+
+test-model:
+	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
+
+test-unit:
+	$(PYTHON) dv/unit/run_units.py --build-dir $(BUILD)/unit
+
+test-top:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD) -j $(JOBS)
+
+elab:
+	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,710 @@
+Batiscan-BSU interface specification
+=====================================
+
+Batiscan-BSU masks ghost echoes that optical flare from retroreflectors draws
+around saturated lidar pixels. Each head delivers a raster of pixels with up to
+``ECHOES`` echoes each. For every echo of a center pixel the block predicts the
+flare that saturated neighbors within a (2R+1) x (2R+1) window throw onto it,
+and it flags or removes the echo when its amplitude is explained by that flare.
+Records leave on one output stream, tagged with head, row and column.
+
+This page is the reference for verification. Everything seen at the ports and
+registers is specified here, and the reference model follows it.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``NUM_HEADS``
+     - 1 to 4
+     - 2
+     - receiver heads served
+   * - ``MAX_COLS``
+     - 64 to 1024
+     - 512
+     - largest column count of any head (line-store partition size)
+   * - ``ECHOES``
+     - 1 to 4
+     - 3
+     - echoes per pixel
+   * - ``KERNEL_RADIUS`` (R)
+     - 1 or 2
+     - 2
+     - window of 3 x 3 on two stored lines, or 5 x 5 on four
+
+Fixed sizes: the pixel FIFO holds 8 pixels per head, the egress buffer holds
+2048 records in 256 pages of 8, and each head has a reserve of 32 pages. The
+remaining ``256 - 32 x NUM_HEADS`` pages form the shared pool.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (96 MHz). ``rst_ni`` is asynchronous and
+active low, and its release is synchronized inside the block (two flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_tvalid_i[h]``
+     - in
+     - NUM_HEADS
+     - head h beat valid
+   * - ``s_axis_tready_o[h]``
+     - out
+     - NUM_HEADS
+     - high whenever the block is out of reset
+   * - ``s_axis_tdata_i[h]``
+     - in
+     - NUM_HEADS x 32
+     - echo beat, format below
+   * - ``s_axis_tuser_i[h]``
+     - in
+     - NUM_HEADS x 3
+     - bit 0 pixel end, bit 1 line end, bit 2 frame start
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - record valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - record accepted; may be low for any number of cycles
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - record, format below
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - equals the record's last-of-pixel bit
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address; bits 1:0 are ignored
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32 each
+     - APB4 data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - write strobes; a write must set all four
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - APB4 completion and error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, OR of enabled status bits
+
+A beat is transferred in a cycle with ``tvalid`` and ``tready`` both high. The
+ingress never applies back-pressure, so any overflow downstream becomes a
+counted head error.
+
+Data formats
+------------
+
+Ingress beat (``s_axis_tdata_i``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 13:0
+     - range
+     - range bin
+   * - 23:14
+     - amplitude
+     - echo amplitude
+   * - 28:24
+     - width
+     - stretched pulse width code
+   * - 29
+     - pile-up
+     - pile-up flag from the peak extractor
+   * - 30
+     - valid
+     - the beat carries an echo; a beat with valid clear is a placeholder
+   * - 31
+     - reserved
+     - ignored
+
+Egress record (``m_axis_tdata_o``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 13:0
+     - range
+     - copied from the echo
+   * - 23:14
+     - amplitude
+     - copied from the echo
+   * - 28:24
+     - width
+     - copied from the echo
+   * - 29
+     - pile-up
+     - copied from the echo
+   * - 30
+     - ghost
+     - echo judged a ghost (flag mode only)
+   * - 38:31
+     - confidence
+     - ghost confidence, below
+   * - 40:39
+     - head
+     - head index
+   * - 50:41
+     - column
+     - column of the pixel
+   * - 60:51
+     - row
+     - row of the pixel
+   * - 62:61
+     - echo index
+     - position of the echo's beat within its pixel, from 0
+   * - 63
+     - last
+     - last record sent for this pixel; ``m_axis_tlast_o`` repeats it
+
+Internal formats are fixed in ``bsu_pkg``: the center echo word is the 31-bit
+echo plus a saturated flag, and the aggressor summary is 28 bits (present,
+saturation source, range 14, intensity 12).
+
+Framing
+-------
+
+Each head's stream is a sequence of frames. A frame is ``ROWS`` lines of
+``COLS`` pixels in raster order, and a pixel is one to ``ECHOES`` beats. The
+geometry is the committed value of the head's ``GEOMETRY`` register (see
+Configuration commit).
+
+* A beat with frame start set begins a new frame when the head's ``ENABLE`` bit
+  is set in that cycle. The beat is the first beat of pixel (0, 0). A frame
+  start with ``ENABLE`` clear is discarded like any beat outside a frame.
+* The last beat of a pixel carries pixel end. Line end is looked at only on
+  beats with pixel end and marks the last pixel of a line.
+* The frame is complete when the line end of row ``ROWS - 1`` is accepted. It is
+  then scored in full, including its last R rows.
+* Beats outside a frame (after reset, after an error, after a complete frame,
+  or while disabled) are discarded. Each discarded beat with valid set
+  increments the head's ``DISCARDED`` counter.
+
+The following are head errors. The error beat itself is discarded, and so is
+any partial pixel before it. A head error affects only that head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Detected at
+     - Effect
+   * - extra echo
+     - 1
+     - the beat that would be beat ``ECHOES + 1`` of a pixel
+     - abort
+   * - short line
+     - 2
+     - a beat with pixel end and line end at a column below ``COLS - 1``
+     - abort
+   * - long line
+     - 3
+     - a beat with pixel end at column ``COLS - 1`` and no line end
+     - abort
+   * - truncated frame
+     - 4
+     - a frame start (with ``ENABLE`` set) before the frame in progress is
+       complete; the frame start still begins the new frame
+     - abort of the old frame
+   * - long frame
+     - 5
+     - the first beat after a complete frame that has no frame start
+     - counted only
+   * - overflow
+     - 6
+     - a complete pixel that finds the head's pixel FIFO full
+     - abort
+   * - disable
+     - 7
+     - ``ENABLE`` seen clear while a frame is in progress
+     - abort, no error interrupt
+
+Every cause increments that cause's counter. Causes 1 to 6 set the head-error
+interrupt status bit. After an abort, and after a long-frame error, the head
+discards beats until its next frame start.
+
+A frame is complete once its last line end is accepted, so nothing that follows
+(stray beats, a long-frame error, an ``ENABLE`` clear) changes what it outputs
+or reports.
+
+Aborted frames
+~~~~~~~~~~~~~~
+
+A pixel is accepted when its pixel-end beat is taken without error. When a frame
+is aborted, the outcome depends only on which of its pixels were accepted and
+never on timing or on other heads:
+
+* Center (r, c) of the aborted frame is scored exactly when pixel
+  ``(r + R, min(c + R, COLS - 1))`` of that frame was accepted. Its records are
+  sent as for a complete frame.
+* Every other accepted center is discarded. Its valid echoes are counted in the
+  frame's ``ST_DROP_ABORT`` statistic.
+* Centers of the last R rows are therefore never scored in an aborted frame.
+* The frame's statistics are published with its cause (see Statistics).
+
+Aborts never split a pixel: every scored center sends all its records and its
+pixel-end, and the abort takes effect behind them.
+
+Classification
+--------------
+
+Configuration values named here are the values committed for the pixel's frame.
+
+An echo (a beat with valid set) is saturated when its pile-up flag is set, or
+when ``amplitude >= AMP_SAT`` and ``width >= WIDTH_SAT``. A saturated echo has
+intensity ``I = ITABLE[width]`` (u12).
+
+The pixel's aggressor summary is taken from its saturated echo with the largest
+intensity; on equal intensity the earlier beat wins. The summary records range
+and intensity, and its source is pile-up when that echo's pile-up flag is set,
+threshold otherwise. A pixel without a saturated echo has no aggressor.
+
+Flare and ghost test
+--------------------
+
+The window of center (r, c) covers rows ``r - R .. r + R`` and columns
+``c - R .. c + R``. Position (dy, dx) has kernel index ``k = 5 x (dy + 2) +
+(dx + 2)``, less one when this exceeds 12 (the center itself has no index). A
+3 x 3 build (R = 1) uses the eight entries with ``|dy|, |dx| <= 1``, namely 6,
+7, 8, 11, 12, 15, 16 and 17. Positions outside the frame have no aggressor;
+borders are never replicated.
+
+For each echo e of the center with range ``Rc``, and each window position k with
+an aggressor of range ``Ra`` and intensity ``I``:
+
+* ``dr = |Rc - Ra|``. The aggressor contributes only when ``dr <= RANGE_GATE``.
+* ``j = min(dr >> W_SHIFT, 15)``.
+* ``term = KERNEL[k] x I x WTABLE[j]``, an exact 28-bit product (u12.16).
+* ``F = sum of all terms``, exact in 33 bits (u17.16).
+
+With margin ``M`` (u4.4) and floor ``T_MIN`` (u16.8), an echo is a ghost when
+all hold:
+
+* it is valid and not saturated;
+* ``F >= T_MIN x 2^8`` (both as u17.16);
+* ``amplitude x 2^20 <= F x M`` (both as u21.20).
+
+Confidence
+~~~~~~~~~~
+
+The confidence is 0 for an echo that is saturated or whose ``F`` is below the
+floor. Otherwise, with ``P = F x M`` and ``A = amplitude``:
+
+* ``P > 0`` and ``A > 0``: ``clamp(128 + L(P) - L(A) - 160, 0, 255)``;
+* ``P > 0`` and ``A = 0``: 255;
+* ``P = 0`` and ``A = 0``: 128;
+* ``P = 0`` and ``A > 0``: 0.
+
+``L(x)`` is log2 in eighths of an octave: with ``p`` the position of the
+leading one of ``x``, ``L(x) = 8p + f``, where ``f`` is the three bits below
+the leading one (``(x >> (p - 3)) & 7`` for ``p >= 3``, ``(x << (3 - p)) & 7``
+otherwise). Example: ``A = 100`` gives ``p = 6``, ``f = 4``, ``L = 52``.
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODE``
+     - Value
+     - Records
+   * - off
+     - 0
+     - every echo is sent with ghost 0 and confidence 0
+   * - flag
+     - 1
+     - every echo is sent with its ghost flag and confidence
+   * - remove
+     - 2
+     - ghosts are not sent and are counted in ``ST_GHOSTS_REMOVED``; the
+       others are sent with ghost 0 and their confidence
+
+Records
+-------
+
+Each valid echo of a scored center gives one record, in the order of its beats.
+Placeholder beats give none, and a pixel without valid echoes gives nothing.
+The last record sent for a pixel has last set, whichever record that is after
+removal or drops.
+
+Records of one head leave in raster order (row, then column, then echo index).
+Records of different heads interleave at pixel boundaries only: no record of
+another head is sent between a pixel's first record and its last.
+
+Egress admission and drops
+--------------------------
+
+Records wait in the shared buffer. When a pixel's records are complete, the
+pixel is admitted or dropped as a whole against its head's room:
+
+* room = free slots in the head's tail page, plus 8 if the head may take a new
+  page. It may when it holds fewer than 32 pages, or when it holds fewer than
+  ``32 + POOL_SHARE`` pages and a pool page is free.
+* If all n records fit, all are written.
+* Otherwise, if the records without the ghost flag fit, only those are written
+  and the ghosts are counted in ``ST_DROP_GHOST``.
+* Otherwise the whole pixel is dropped and all n records are counted in
+  ``ST_DROP_PIXEL``.
+
+A drop of any record sets the head's egress-drop interrupt status bit and adds
+to its ``DROP_TOTAL`` counter. Drops of one head never touch another head's
+records or room. A page returns to the free list when its last record has left.
+
+The output is shared by deficit round-robin over heads, with a pixel as the
+packet. A head may start a pixel while its deficit is positive, and each record
+costs one unit. Each time the round reaches a head with a pixel waiting, the
+head's deficit grows by ``4 x EGRESS_WEIGHT``. A head whose queue empties has
+its deficit cleared.
+
+Scheduling and wait bounds
+--------------------------
+
+One engine scores all heads. In each cycle it issues one phase of one echo.
+A center of a 5 x 5 build takes three phases per echo: two early phases issued
+one column step before the center's window completes, and one final phase after
+it completes. A 3 x 3 build scores a center in one phase per echo. The split
+never changes a result, because the sum is exact.
+
+* Final work has strict priority over early work and is served round-robin over
+  heads. A head's final job waits at most ``(NUM_HEADS - 1) x ECHOES`` cycles
+  before its first echo issues, and its echoes then issue back to back.
+* Early work takes the remaining cycles, weighted round-robin over heads by
+  ``SCHED_WEIGHT`` in units of one center. While a head has early work pending,
+  the other heads together issue at most
+  ``sum over other heads of SCHED_WEIGHT x 2 x ECHOES`` early cycles, plus final
+  cycles, before it issues.
+* The engine never idles while any work is pending.
+
+Head timing model and sustainable rates
+---------------------------------------
+
+A head sends the beats of a pixel on consecutive or spread cycles, one pixel
+every ``P`` cycles on average, with line blanking and frame blanking of any
+length, including none. The block keeps up without overflow when every head has
+``P >= 2 x NUM_HEADS`` and the heads together need at most 90 % of the engine's
+cycles, where a head with n valid echoes per pixel needs ``n x PHASES`` cycles
+per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). The reference rate, 512 x 128
+pixels at 25 frames per second, gives ``P = 58.6`` cycles; four such heads with
+three echoes need 59 M of the 96 M cycles per second. Bursts of up to 8 pixels
+faster than this are absorbed by the pixel FIFO.
+
+After the last line of a frame, its last R rows are completed by flush sweeps
+that read the line store without new input. Each sweep is paced to last at
+least as long as the frame's last line took to arrive, unless pixels of the next
+frame are waiting for it, so a head's output rate stays near its input rate.
+
+Latency
+-------
+
+The latency of a pixel is counted from the clock edge at which its last beat is
+accepted to the edge at which its last record is accepted on ``m_axis``, with
+``m_axis_tready_i`` held high. The target is at most two of its head's line
+times plus 160 cycles, where a line time is the interval between the head's
+successive line starts.
+
+Registers
+---------
+
+The map has a global block at 0x000 and one block per head at
+``0x100 x (h + 1)``. Every access takes one wait state: ``pready_o`` is low in
+the first access-phase cycle and high in the second. An access completes with
+``pslverr_o`` set, and changes nothing, when it goes to an unmapped address, to
+the block of a head at or above ``NUM_HEADS``, is a write to a read-only
+register, is a write without all four strobes, or writes a field value outside
+its range. An erroring read returns 0.
+
+Access types: RW read-write; RO read-only; W1C write one to clear; CLR read
+returns the counter and a write of any value clears it; W1S write one to set,
+write zero has no effect.
+
+Global block
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42535501
+     - block identifier and version
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - build
+     - 2:0 NUM_HEADS, 6:4 ECHOES, 9:8 KERNEL_RADIUS, 26:16 MAX_COLS
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit h frame done, bit 4 + h head error, bit 8 + h egress drop
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same layout as ``IRQ_STATUS``
+
+Per-head block
+~~~~~~~~~~~~~~
+
+Live registers act at once. Shadow registers act at the head's next armed frame
+start (see Configuration commit). Statistics are published at each frame end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW live
+     - 0
+     - 0 ENABLE
+   * - 0x04
+     - ``ARM``
+     - W1S
+     - 0
+     - 0 ARM, reads 1 while a commit is pending
+   * - 0x08
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 in frame, 1 discarding until the next frame start
+   * - 0x0C
+     - ``SCHED_WEIGHT``
+     - RW live
+     - 1
+     - 3:0 weight, 1 to 15
+   * - 0x10
+     - ``EGRESS_WEIGHT``
+     - RW live
+     - 1
+     - 3:0 weight, 1 to 15
+   * - 0x14
+     - ``POOL_SHARE``
+     - RW live
+     - pool / NUM_HEADS
+     - 8:0 pool pages this head may hold, 0 to ``256 - 32 x NUM_HEADS``
+   * - 0x18
+     - ``DROP_TOTAL``
+     - CLR
+     - 0
+     - 31:0 records dropped at admission, saturating
+   * - 0x1C
+     - ``DISCARDED``
+     - CLR
+     - 0
+     - 31:0 valid beats discarded at the ingress, saturating
+   * - 0x20
+     - ``GEOMETRY``
+     - RW shadow
+     - ROWS 128, COLS MAX_COLS
+     - 10:0 COLS, 16 to MAX_COLS; 26:16 ROWS, 2R + 1 to 1024
+   * - 0x24
+     - ``MODE``
+     - RW shadow
+     - 0
+     - 1:0 mode, 0 to 2
+   * - 0x28
+     - ``SATURATION``
+     - RW shadow
+     - AMP 1023, WIDTH 31
+     - 9:0 AMP_SAT; 20:16 WIDTH_SAT
+   * - 0x2C
+     - ``T_MIN``
+     - RW shadow
+     - 0x000100
+     - 23:0 floor, u16.8
+   * - 0x30
+     - ``MARGIN``
+     - RW shadow
+     - 0x10
+     - 7:0 margin, u4.4
+   * - 0x34
+     - ``RANGE_GATE``
+     - RW shadow
+     - 64
+     - 13:0 largest range difference counted
+   * - 0x38
+     - ``W_SHIFT``
+     - RW shadow
+     - 2
+     - 3:0 shift, 0 to 13
+   * - 0x40 to 0x54
+     - ``KERNEL0`` to ``KERNEL5``
+     - RW shadow
+     - 0
+     - word i holds entries 4i to 4i + 3; entry 4i + j in bits 8j + 7 : 8j (u0.8)
+   * - 0x58 to 0x64
+     - ``WTABLE0`` to ``WTABLE3``
+     - RW shadow
+     - 0
+     - word i holds entries 4i to 4i + 3, packed as the kernel (u0.8)
+   * - 0x80 to 0xBC
+     - ``ITABLE0`` to ``ITABLE15``
+     - RW shadow
+     - 0
+     - word i holds entry 2i in bits 11:0 and entry 2i + 1 in bits 27:16 (u12)
+   * - 0xC0
+     - ``FRAME_COUNT``
+     - RO
+     - 0
+     - 15:0 frames published (wraps); 16 last frame aborted; 19:17 its cause
+   * - 0xC4
+     - ``ST_ECHOES_IN``
+     - RO
+     - 0
+     - valid echoes of accepted pixels
+   * - 0xC8
+     - ``ST_SAT_PIXELS``
+     - RO
+     - 0
+     - accepted pixels with an aggressor
+   * - 0xCC
+     - ``ST_GHOSTS_FLAGGED``
+     - RO
+     - 0
+     - records sent or dropped with the ghost flag set
+   * - 0xD0
+     - ``ST_GHOSTS_REMOVED``
+     - RO
+     - 0
+     - ghosts not sent in remove mode
+   * - 0xD4
+     - ``ST_ADMITTED``
+     - RO
+     - 0
+     - records written to the egress buffer
+   * - 0xD8
+     - ``ST_DROP_GHOST``
+     - RO
+     - 0
+     - ghost records dropped at admission
+   * - 0xDC
+     - ``ST_DROP_PIXEL``
+     - RO
+     - 0
+     - records dropped with their whole pixel
+   * - 0xE0
+     - ``ST_DROP_ABORT``
+     - RO
+     - 0
+     - valid echoes of centers discarded by an abort
+   * - 0xE4 to 0xFC
+     - ``ERR_EXTRA_ECHO``, ``ERR_SHORT_LINE``, ``ERR_LONG_LINE``,
+       ``ERR_TRUNCATED``, ``ERR_LONG_FRAME``, ``ERR_OVERFLOW``,
+       ``ABORT_DISABLE``
+     - CLR
+     - 0
+     - 15:0 events of causes 1 to 7, one register each, saturating
+
+Unlisted offsets are unmapped. The statistics are 24 bits wide and read as
+zero-extended 32-bit values.
+
+Configuration commit
+~~~~~~~~~~~~~~~~~~~~
+
+Software writes the shadow registers and then writes ``ARM``. At the head's next
+accepted frame start, an armed shadow is copied as a whole into the head's
+committed set and ``ARM`` clears. A frame start without ``ARM`` keeps the
+committed set. The committed set changes only this way, and an aborted frame
+never undoes a commit.
+
+Each frame uses the committed set of its own frame start for every pixel: for
+classification, geometry, kernel, tables, floor, margin, range gate, shift and
+mode. No pixel is processed with values from two commits, even when frames
+follow with no blanking.
+
+Outcomes when requests meet:
+
+* A shadow write in the same cycle as the commit is not part of that commit;
+  it stays in the shadow for the next one.
+* A write of 1 to ``ARM`` in the same cycle as a commit leaves ``ARM`` set, so
+  the shadow commits again at the following frame start.
+* A W1C write to ``IRQ_STATUS`` in the same cycle as a new event of that bit
+  leaves the bit set.
+* A read of a counter or statistic in the cycle it changes returns the old
+  value. A clearing write in the cycle of an event leaves the counter at 1.
+* Statistics of one frame are published in one cycle. A read sequence that
+  spans a publication can mix two frames; software reads ``FRAME_COUNT``
+  before and after to detect this.
+
+Statistics and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each frame's statistics (``ST_*``) count the events of that frame alone. They
+are published when the frame's end passes the egress admission, after all its
+records were admitted or dropped. The frame-done status bit is then set and
+``FRAME_COUNT`` increments. Aborted frames publish too, with ``FRAME_COUNT``
+bit 16 set and their cause. A frame whose last pixel gives no record, or whose
+records were all removed or dropped, publishes all the same.
+
+``irq_o`` is the OR over bits of ``IRQ_STATUS & IRQ_ENABLE``.
+
+Reset
+-----
+
+``rst_ni`` low resets all control state at once, with every head, the engine,
+the egress and the register file. Configuration returns to its reset values,
+frames in progress are lost without statistics, and buffered records are
+discarded. SRAM contents are not reset and are never read before being written
+in the current frame.
+
+While the block is in reset, and until the second rising clock edge after
+``rst_ni`` rises, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o`` and
+``irq_o`` are low. In the first cycle after that, a beat is accepted and an APB
+access starts normally. Each head then waits for a frame start with ``ENABLE``
+set.

@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/bsu_pkg.sv
+rtl/bsu_reset_sync.sv
+rtl/bsu_fifo.sv
+rtl/bsu_sram_1p.sv
+rtl/bsu_ingress.sv
+rtl/bsu_classifier.sv
+rtl/bsu_line_store.sv
+rtl/bsu_window_former.sv
+rtl/bsu_scheduler.sv
+rtl/bsu_scorer.sv
+rtl/bsu_egress.sv
+rtl/bsu_regfile.sv
+rtl/bsu_top.sv
