@@ -1,0 +1,4 @@
+rtl/bsu_pkg.sv
+rtl/bsu_regfile_head.sv
+rtl/bsu_regfile.sv
+dv/unit/regfile/tb_bsu_regfile.sv
