@@ -220,8 +220,9 @@ Configuration commit).
 * The frame is complete when the line end of row ``ROWS - 1`` is accepted. It is
   then scored in full, including its last R rows.
 * Beats outside a frame (after reset, after an error, after a complete frame,
-  or while disabled) are discarded. Each discarded beat with valid set
-  increments the head's ``DISCARDED`` counter.
+  or while disabled) are discarded. ``DISCARDED`` counts every beat with valid
+  set that does not end up in an accepted pixel: beats outside a frame, the
+  error beat itself, and the beats of a partial pixel thrown away by an error.
 
 The following are head errors. The error beat itself is discarded, and so is
 any partial pixel before it. A head error affects only that head.
@@ -262,6 +263,13 @@ any partial pixel before it. A head error affects only that head.
      - 7
      - ``ENABLE`` seen clear while a frame is in progress
      - abort, no error interrupt
+
+When one beat breaks several rules, the first that applies in this order wins:
+a frame start with ``ENABLE`` set (a truncation, or a plain frame start when no
+frame is in progress), then extra echo, then short or long line. ``ENABLE`` is
+sampled every cycle, so a disable abort happens in the first cycle in which it
+is seen clear, whether a beat arrives or not. While ``ENABLE`` is clear, beats
+outside a frame are discarded without a long-frame error.
 
 Every cause increments that cause's counter. Causes 1 to 6 set the head-error
 interrupt status bit. After an abort, and after a long-frame error, the head
@@ -458,6 +466,9 @@ the block of a head at or above ``NUM_HEADS``, is a write to a read-only
 register, is a write without all four strobes, or writes a field value outside
 its range. An erroring read returns 0.
 
+An access acts in its first access-phase cycle: a write changes the registers
+at the end of that cycle, and a read returns the values they hold during it.
+
 Access types: RW read-write; RO read-only; W1C write one to clear; CLR read
 returns the counter and a write of any value clears it; W1S write one to set,
 write zero has no effect.
@@ -651,8 +662,13 @@ start (see Configuration commit). Statistics are published at each frame end.
      - 0
      - 15:0 events of causes 1 to 7, one register each, saturating
 
-Unlisted offsets are unmapped. The statistics are 24 bits wide and read as
-zero-extended 32-bit values.
+Unlisted offsets are unmapped. Bits outside a register's fields are ignored on
+writes and read as zero, and so are ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits of
+heads at or above ``NUM_HEADS``. The statistics are 24 bits wide and read as
+zero-extended 32-bit values; the largest frame (1024 x 1024 pixels of four
+echoes) cannot overflow them. An aggressor of intensity 0 still counts in
+``ST_SAT_PIXELS``. ``STATUS`` bit 1 is set only after an abort or a long-frame
+error, until the next accepted frame start.
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
@@ -677,7 +693,8 @@ Outcomes when requests meet:
 * A W1C write to ``IRQ_STATUS`` in the same cycle as a new event of that bit
   leaves the bit set.
 * A read of a counter or statistic in the cycle it changes returns the old
-  value. A clearing write in the cycle of an event leaves the counter at 1.
+  value. A clearing write in the cycle of an event leaves the counter at that event's
+  count (1, or for ``DROP_TOTAL`` the records dropped in that cycle).
 * Statistics of one frame are published in one cycle. A read sequence that
   spans a publication can mix two frames; software reads ``FRAME_COUNT``
   before and after to detect this.

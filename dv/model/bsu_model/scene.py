@@ -1,0 +1,199 @@
+"""Scene contents and the scene files read by the testbench."""
+
+import os
+from dataclasses import dataclass, field
+
+from .build import Build
+
+
+class SceneError(Exception):
+    """A scene that the testbench could not replay deterministically."""
+
+
+@dataclass
+class Access:
+    kind: str
+    cycle: int
+    addr: int = 0
+    data: int = None
+    mask: int = 0xFFFFFFFF
+    err: int = None
+    optional: bool = False
+
+    def line(self):
+        if self.kind == "IRQ":
+            return f"IRQ {self.cycle:x}"
+        if self.kind == "W":
+            return f"W {self.cycle:x} {self.addr:03x} {self.data:08x} {self.err}"
+        return (f"R {self.cycle:x} {self.addr:03x} {self.data & self.mask:08x} "
+                f"{self.mask:08x} {self.err}")
+
+
+@dataclass
+class Beat:
+    gap: int
+    tdata: int
+    tuser: int
+
+    def line(self):
+        return f"{self.gap} {self.tdata:08x} {self.tuser:x}"
+
+
+@dataclass
+class Epoch:
+    heads: list
+    apb: list = field(default_factory=list)
+
+
+@dataclass
+class Label:
+    frame: int
+    head: int
+    row: int
+    col: int
+    echo_index: int
+    label: str
+
+
+@dataclass
+class Scene:
+    name: str
+    build: Build
+    epochs: list
+    sink: str = "always"
+    drops: bool = False
+    latency: bool = False
+    reset: tuple = None
+    watchdog: int = 0
+    labels: list = field(default_factory=list)
+    # Filled in by the model, per head and per epoch
+    records: list = None
+    stats: list = None
+
+
+def _write_lines(path, lines):
+    with open(path, "w", encoding="ascii") as handle:
+        for line in lines:
+            handle.write(line + "\n")
+
+
+def _with_sync(parts):
+    lines = []
+    for number, part in enumerate(parts):
+        if number:
+            lines.append("SYNC")
+        lines += part
+    return lines
+
+
+def write_scene(scene, folder):
+    os.makedirs(folder, exist_ok=True)
+    build = scene.build
+    _write_lines(os.path.join(folder, "build.txt"), [build.line()])
+    _write_lines(os.path.join(folder, "sink.txt"), [scene.sink])
+    _write_lines(os.path.join(folder, "apb.txt"), _with_sync(
+        [[access.line() for access in epoch.apb] for epoch in scene.epochs]))
+    for head in range(build.num_heads):
+        _write_lines(os.path.join(folder, f"head{head}.txt"), _with_sync(
+            [[beat.line() for beat in epoch.heads[head]]
+             for epoch in scene.epochs]))
+        _write_lines(os.path.join(folder, f"expect{head}.txt"), _with_sync(
+            [[f"{word:016x}" for word in part]
+             for part in scene.records[head]]))
+        _write_lines(os.path.join(folder, f"stats{head}.txt"), _with_sync(
+            [[" ".join(str(value) for value in line) for line in part]
+             for part in scene.stats[head]]))
+
+    control = [f"watchdog {scene.watchdog}"]
+    if scene.drops:
+        control.append("drops 1")
+    if scene.latency:
+        control.append("latency 1")
+    if scene.reset:
+        control.append(f"reset {scene.reset[0]} {scene.reset[1]}")
+    _write_lines(os.path.join(folder, "control.txt"), control)
+
+    if scene.labels:
+        lines = []
+        frame = None
+        for label in scene.labels:
+            if label.frame != frame:
+                frame = label.frame
+                lines.append(f"# frame {frame}")
+            lines.append(f"{label.head} {label.row} {label.col} "
+                         f"{label.echo_index} {label.label}")
+        _write_lines(os.path.join(folder, "labels.txt"), lines)
+
+
+def _read_lines(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, encoding="ascii") as handle:
+        return [line.split() for line in handle
+                if line.strip() and not line.startswith("#")]
+
+
+def _split_sync(rows):
+    parts = [[]]
+    for row in rows:
+        if row == ["SYNC"]:
+            parts.append([])
+        else:
+            parts[-1].append(row)
+    return parts
+
+
+def read_scene(folder):
+    """Stimulus and expected files of a scene folder, as a Scene."""
+    name = os.path.basename(os.path.normpath(folder))
+    build = Build(*(int(value) for value in
+                    _read_lines(os.path.join(folder, "build.txt"))[0]))
+    sink = " ".join(_read_lines(os.path.join(folder, "sink.txt"))[0])
+
+    apb_parts = _split_sync(_read_lines(os.path.join(folder, "apb.txt")))
+    head_parts = [_split_sync(_read_lines(os.path.join(folder, f"head{h}.txt")))
+                  for h in range(build.num_heads)]
+    epoch_count = max([len(apb_parts)] + [len(p) for p in head_parts])
+    epochs = []
+    for number in range(epoch_count):
+        apb = []
+        for row in apb_parts[number] if number < len(apb_parts) else []:
+            if row[0] == "IRQ":
+                apb.append(Access("IRQ", int(row[1], 16)))
+            elif row[0] == "W":
+                apb.append(Access("W", int(row[1], 16), int(row[2], 16),
+                                  int(row[3], 16), err=int(row[4])))
+            else:
+                apb.append(Access("R", int(row[1], 16), int(row[2], 16),
+                                  int(row[3], 16), int(row[4], 16),
+                                  int(row[5])))
+        heads = []
+        for parts in head_parts:
+            rows = parts[number] if number < len(parts) else []
+            heads.append([Beat(int(r[0]), int(r[1], 16), int(r[2], 16))
+                          for r in rows])
+        epochs.append(Epoch(heads, apb))
+
+    scene = Scene(name, build, epochs, sink=sink)
+    for row in _read_lines(os.path.join(folder, "control.txt")):
+        if row[0] == "watchdog":
+            scene.watchdog = int(row[1])
+        elif row[0] == "drops":
+            scene.drops = row[1] == "1"
+        elif row[0] == "latency":
+            scene.latency = row[1] == "1"
+        elif row[0] == "reset":
+            scene.reset = (int(row[1]), int(row[2]))
+
+    scene.records = []
+    scene.stats = []
+    for head in range(build.num_heads):
+        parts = _split_sync(_read_lines(os.path.join(folder,
+                                                     f"expect{head}.txt")))
+        scene.records.append([[int(r[0], 16) for r in part]
+                              for part in parts])
+        parts = _split_sync(_read_lines(os.path.join(folder,
+                                                     f"stats{head}.txt")))
+        scene.stats.append([[tuple(int(v) for v in r) for r in part]
+                            for part in parts])
+    return scene
