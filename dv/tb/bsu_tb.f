@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/bsu_tb_pkg.sv
+dv/tb/bsu_tb.sv
