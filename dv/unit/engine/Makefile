@@ -1,0 +1,31 @@
+# Engine unit test: scheduler and scorer in several builds
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD_DIR ?= $(ROOT)/build/unit/engine
+SEED ?= 1
+
+SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/unit/engine/unit.f)))
+RANDOM_INIT := bsu_scheduler bsu_scorer bsu_scorer_lane
+
+.PHONY: test sim
+
+test: $(BUILD_DIR)/test.pass
+
+$(BUILD_DIR)/test.pass: $(SOURCES)
+	rm -rf $(BUILD_DIR)/obj
+	verilator --binary --timing --assert -j 2 -I$(ROOT)/rtl --top-module tb_engine \
+		--Mdir $(BUILD_DIR)/obj -o tb $(SOURCES)
+	$(BUILD_DIR)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +engine_seed=$(SEED) \
+		| tee $(BUILD_DIR)/test.log
+	grep -q '^TEST PASSED' $(BUILD_DIR)/test.log
+	touch $@
+
+sim: $(BUILD_DIR)/sim.pass
+
+$(BUILD_DIR)/sim.pass: $(SOURCES)
+	mkdir -p $(BUILD_DIR)
+	$(ROOT)/tools/sim4 --cache $(BUILD_DIR)/sim4 --seed $(SEED) \
+		$(addprefix --random-init ,$(RANDOM_INIT)) -I$(ROOT)/rtl $(SOURCES) --top tb_engine \
+		+engine_seed=$(SEED) | tee $(BUILD_DIR)/sim.log
+	grep -q '^TEST PASSED' $(BUILD_DIR)/sim.log
+	touch $@
