@@ -257,8 +257,9 @@ any partial pixel before it. A head error affects only that head.
      - counted only
    * - overflow
      - 6
-     - a complete pixel that finds the head's pixel FIFO full
-     - abort
+     - a complete pixel, or a frame start, that finds no room in the head's
+       pixel FIFO (eight pixels, counting one in the classifier)
+     - abort; a frame start without room is discarded and begins no frame
    * - disable
      - 7
      - ``ENABLE`` seen clear while a frame is in progress
@@ -269,7 +270,10 @@ a frame start with ``ENABLE`` set (a truncation, or a plain frame start when no
 frame is in progress), then extra echo, then short or long line. ``ENABLE`` is
 sampled every cycle, so a disable abort happens in the first cycle in which it
 is seen clear, whether a beat arrives or not. While ``ENABLE`` is clear, beats
-outside a frame are discarded without a long-frame error.
+outside a frame are discarded without a long-frame error, and such a beat after
+a complete frame ends the long-frame check for that gap. The line-end flag of a
+frame-start beat is ignored (a line is at least 16 pixels long), so a one-beat
+frame-start pixel is pixel (0, 0) of a line in progress.
 
 Every cause increments that cause's counter. Causes 1 to 6 set the head-error
 interrupt status bit. After an abort, and after a long-frame error, the head
@@ -292,7 +296,9 @@ never on timing or on other heads:
 * Every other accepted center is discarded. Its valid echoes are counted in the
   frame's ``ST_DROP_ABORT`` statistic.
 * Centers of the last R rows are therefore never scored in an aborted frame.
-* The frame's statistics are published with its cause (see Statistics).
+* The frame's statistics are published with its cause (see Statistics). A
+  frame aborted inside its first pixel has no accepted pixel and publishes
+  zero counts with its cause.
 
 Aborts never split a pixel: every scored center sends all its records and its
 pixel-end, and the abort takes effect behind them.
@@ -667,8 +673,8 @@ writes and read as zero, and so are ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits of
 heads at or above ``NUM_HEADS``. The statistics are 24 bits wide and read as
 zero-extended 32-bit values; the largest frame (1024 x 1024 pixels of four
 echoes) cannot overflow them. An aggressor of intensity 0 still counts in
-``ST_SAT_PIXELS``. ``STATUS`` bit 1 is set only after an abort or a long-frame
-error, until the next accepted frame start.
+``ST_SAT_PIXELS``. ``STATUS`` bit 1 is set only after an abort, a refused frame
+start or a long-frame error, until the next accepted frame start.
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
