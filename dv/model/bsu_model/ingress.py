@@ -63,12 +63,10 @@ class HeadIngress:
 
         if frame_start and enabled:
             if self.state == IN_FRAME:
-                if len(self.frame.partial) == self.build.echoes:
-                    raise SpecQuestion("frame start on the beat that would "
-                                       "be beat ECHOES + 1 of a pixel")
                 self._abort(TRUNCATED)
             self._start_frame()
-            self._frame_beat(echo, tuser)
+            # A line end on a frame-start beat is ignored
+            self._frame_beat(echo, tuser & ~LINE_END)
             return
 
         if self.state == IN_FRAME:
@@ -76,12 +74,13 @@ class HeadIngress:
             return
 
         if self.state == COMPLETE:
-            if not enabled:
-                raise SpecQuestion("beat after a complete frame while ENABLE "
-                                   "is clear (long frame or plain discard)")
-            self.regs.count_error(self.head, LONG_FRAME)
-            self._enter_discarding()
-        self.regs.count_discarded(self.head, echo.valid, echo.valid)
+            if enabled:
+                self.regs.count_error(self.head, LONG_FRAME)
+                self._enter_discarding()
+            else:
+                # A disabled beat ends the long-frame check for this gap
+                self.state = IDLE
+        self.regs.count_discarded(self.head, echo.valid, 0)
 
     def _start_frame(self):
         config = self.regs.commit(self.head)
@@ -98,9 +97,6 @@ class HeadIngress:
         last_col = frame.col == config.cols - 1
         line_error = tuser & PIXEL_END and bool(tuser & LINE_END) != last_col
         if len(frame.partial) == self.build.echoes:
-            if line_error:
-                raise SpecQuestion("beat ECHOES + 1 of a pixel is also a "
-                                   "short or long line")
             self._abort(EXTRA_ECHO, error_beat=echo)
             return
         if not tuser & PIXEL_END:

@@ -140,7 +140,6 @@ class HeadRegs:
     egress_weight: int = 1
     pool_share: int = 0
     discarded: int = 0
-    discarded_broad: int = 0
     errors: list = field(default_factory=lambda: [0] * 7)
     frame_count: int = 0
     last_aborted: int = 0
@@ -191,51 +190,46 @@ class RegisterFile:
         return mask
 
     # Field checks
-    def _write_ok(self, offset, data):
-        """True when the value is in range; SpecQuestion on reserved bits."""
-        def reserved(mask):
-            if data & ~mask & 0xFFFFFFFF:
-                raise SpecQuestion(
-                    f"write of {data:08x} to offset {offset:02x} sets bits "
-                    "outside the register's fields")
+    def field_mask(self, offset):
+        """Bits of the register's fields; the others are ignored on writes."""
+        if offset in (CTRL, ARM):
+            return 0x1
+        if offset in (SCHED_WEIGHT, EGRESS_WEIGHT, W_SHIFT):
+            return 0xF
+        if offset == POOL_SHARE:
+            return 0x1FF
+        if offset == GEOMETRY:
+            return 0x07FF07FF
+        if offset == MODE:
+            return 0x3
+        if offset == SATURATION:
+            return 0x001F03FF
+        if offset == T_MIN:
+            return 0xFFFFFF
+        if offset == MARGIN:
+            return 0xFF
+        if offset == RANGE_GATE:
+            return 0x3FFF
+        if offset in ITABLE_WORDS:
+            return 0x0FFF0FFF
+        return 0xFFFFFFFF
 
+    def _write_ok(self, offset, data):
+        """True when the field values are in range."""
         build = self.build
-        if offset == CTRL or offset == ARM:
-            reserved(1)
-            return True
         if offset in (SCHED_WEIGHT, EGRESS_WEIGHT):
-            reserved(0xF)
             return 1 <= data <= 15
         if offset == POOL_SHARE:
-            reserved(0x1FF)
             return data <= build.pool_pages
         if offset == GEOMETRY:
-            reserved(0x07FF07FF)
             cols = data & 0x7FF
             rows = data >> 16
             return (MIN_COLS <= cols <= build.max_cols
                     and build.min_rows <= rows <= MAX_ROWS)
         if offset == MODE:
-            reserved(3)
             return data <= 2
-        if offset == SATURATION:
-            reserved(0x001F03FF)
-            return True
-        if offset == T_MIN:
-            reserved(0xFFFFFF)
-            return True
-        if offset == MARGIN:
-            reserved(0xFF)
-            return True
-        if offset == RANGE_GATE:
-            reserved(0x3FFF)
-            return True
         if offset == W_SHIFT:
-            reserved(0xF)
             return data <= 13
-        if offset in ITABLE_WORDS:
-            reserved(0x0FFF0FFF)
-            return True
         return True
 
     def access_kind(self, write, addr):
@@ -272,16 +266,10 @@ class RegisterFile:
         head, offset = where
         if head is None:
             if offset == IRQ_STATUS:
-                if data & ~self.irq_mask():
-                    raise SpecQuestion("W1C write to IRQ_STATUS bits of "
-                                       "absent heads")
-                self.irq_status &= ~data
+                self.irq_status &= ~(data & self.irq_mask())
                 return 0
             if offset == IRQ_ENABLE:
-                if data & ~self.irq_mask():
-                    raise SpecQuestion("IRQ_ENABLE write to bits of absent "
-                                       "heads")
-                self.irq_enable = data
+                self.irq_enable = data & self.irq_mask()
                 return 0
             return 1
 
@@ -292,11 +280,11 @@ class RegisterFile:
             raise SpecQuestion("DROP_TOTAL depends on egress timing")
         if offset == DISCARDED:
             regs.discarded = 0
-            regs.discarded_broad = 0
             return 0
         if offset in ERRORS:
             regs.errors[ERRORS.index(offset)] = 0
             return 0
+        data &= self.field_mask(offset)
         if not self._write_ok(offset, data):
             return 1
         if offset == CTRL:
@@ -327,9 +315,6 @@ class RegisterFile:
         regs = self.heads[head]
         stats = regs.stats
         if offset == DISCARDED:
-            if regs.discarded != regs.discarded_broad:
-                raise SpecQuestion("DISCARDED after an error beat or a "
-                                   "partial pixel with valid echoes")
             return regs.discarded, 0
         if offset in ERRORS:
             return regs.errors[ERRORS.index(offset)], 0
@@ -364,11 +349,11 @@ class RegisterFile:
         if cause != 7:
             self.irq_status |= 1 << (4 + head)
 
-    def count_discarded(self, head, strict, broad):
+    def count_discarded(self, head, outside, lost):
+        """Beats discarded outside a frame, and beats lost with an error."""
         regs = self.heads[head]
-        regs.discarded = saturating_add(regs.discarded, strict, COUNT_LIMIT)
-        regs.discarded_broad = saturating_add(regs.discarded_broad, broad,
-                                              COUNT_LIMIT)
+        regs.discarded = saturating_add(regs.discarded, outside + lost,
+                                        COUNT_LIMIT)
 
     def commit(self, head):
         """Frame start accepted; returns the set the frame runs with."""

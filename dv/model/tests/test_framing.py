@@ -162,9 +162,48 @@ def test_disable_in_frame():
     assert head.regs.irq_status & 0x10 == 0
     # Row 0 and (1, 0), (1, 1) of the aborted frame are scored.
     assert len(head.ingress.records) == COLS + 2 + ROWS * COLS
-    # The partial pixel's echo makes DISCARDED depend on a reading.
-    with pytest.raises(SpecQuestion):
-        head.read(regs.DISCARDED)
+    # The partial pixel's echo and the two beats outside a frame
+    assert head.read(regs.DISCARDED) == 3
+
+
+def test_line_end_on_frame_start_is_ignored():
+    head = Head()
+    head.beat(ECHO, FRAME_START | PIXEL_END | LINE_END)
+    head.pixels(ROWS * COLS - 1, col_start=1)
+    assert [line[:2] for line in head.ingress.stats] == [(0, 0)]
+    assert head.errors[SHORT_LINE - 1] == 0
+
+
+def test_extra_echo_wins_over_a_line_error():
+    head = Head()
+    head.beat(ECHO, FRAME_START)
+    head.beat(ECHO, 0)
+    head.beat(ECHO, PIXEL_END | LINE_END)
+    assert head.errors[EXTRA_ECHO - 1] == 1
+    assert head.errors[SHORT_LINE - 1] == 0
+    assert head.read(regs.DISCARDED) == 3
+
+
+def test_frame_start_on_extra_echo_beat_truncates():
+    head = Head()
+    head.pixels(COLS, first=True)
+    head.beat(ECHO, 0)
+    head.beat(ECHO, 0)
+    head.frame()
+    assert [line[:2] for line in head.ingress.stats] == [(1, TRUNCATED), (0, 0)]
+    assert head.errors[EXTRA_ECHO - 1] == 0
+
+
+def test_disabled_beat_after_frame_ends_long_frame_check():
+    head = Head()
+    head.frame()
+    head.enable(0)
+    head.beat()
+    head.enable(1)
+    head.beat()
+    assert head.errors[LONG_FRAME - 1] == 0
+    assert head.read(regs.DISCARDED) == 2
+    assert head.read(regs.STATUS) & 2 == 0
 
 
 def test_enable_toggle_without_beat_is_a_question():
