@@ -9,13 +9,13 @@ JOBS ?= $(shell nproc)
 # NUM_HEADS MAX_COLS ECHOES KERNEL_RADIUS of every shipped build
 BUILDS := 2:512:3:2 1:512:3:2 4:1024:4:2 1:64:1:1 3:256:2:1 4:64:4:1
 
-build_params = $(word $(2),$(subst :, ,$(1)))
-gparams = -GNUM_HEADS=$(call build_params,$(1),1) -GMAX_COLS=$(call build_params,$(1),2) \
-          -GECHOES=$(call build_params,$(1),3) -GKERNEL_RADIUS=$(call build_params,$(1),4)
+# Shell snippet: split $$b into the -G options of one build
+GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
+  gparams="-GNUM_HEADS=$$heads -GMAX_COLS=$$cols -GECHOES=$$echoes -GKERNEL_RADIUS=$$radius"
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab clean
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab synth clean
 
 all: lint test elab
 
@@ -25,14 +25,14 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP) $(call gparams,$$b); \
+	  echo "lint verilator $$b"; $(GPARAMS); \
+	  verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP) $$gparams; \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
-	  echo "lint slang $$b"; \
-	  slang -q -f $(RTL_F) --top $(TOP) $(call gparams,$$b); \
+	  echo "lint slang $$b"; $(GPARAMS); \
+	  slang -q -f $(RTL_F) --top $(TOP) $$gparams; \
 	done
 
 test: test-model test-unit test-top
@@ -48,6 +48,9 @@ test-top:
 
 elab:
 	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab
+
+synth:
+	$(SYNTH) $(RTL_F) $(TOP) syn/bsu.sdc $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,67 @@
+# Batiscan-BSU
+
+Batiscan-BSU is a lidar blooming suppressor IP in SystemVerilog. It takes the
+echo streams of up to four SPAD receiver heads, predicts for every echo the
+optical flare that saturated neighbors in a 5x5 (or 3x3) window throw onto it,
+and flags or removes the echoes that the flare explains. Records leave on one
+AXI4-Stream towards the point-cloud DMA. It targets one 96 MHz clock in IHP
+SG13G2 with the PDK's SRAM macros.
+
+```
+ head h (x NUM_HEADS)                                                 shared
+ s_axis[h] -> ingress -> classifier -> pixel FIFO -> window former <-> line store (SRAM, TDM)
+                                                          |
+                                                          v  final, early, end of frame
+                          scheduler (finals first, WRR) -> scorer (8 lanes) -> egress -> m_axis
+ APB4 -> register file (shadow, arm, committed set, frame banks, statistics) -> irq_o
+```
+
+## Features
+
+- One to four heads, each up to MAX_COLS (64 to 1024) columns by 1024 rows,
+  one to four echoes per pixel, 32-bit AXI4-Stream input per head that never
+  back-pressures.
+- Per-head framing checks (extra echo, short and long line, truncated and long
+  frame, FIFO overflow, disable), each counted; an error affects only its head.
+- Aggressor classification from the pile-up flag or amplitude and width
+  thresholds, intensity from a 32-entry width table.
+- Flare sum over a 5x5 or 3x3 window with a programmable 24-entry kernel and a
+  16-entry range-difference table, exact in 33 bits; ghost test with floor and
+  margin; 8-bit confidence; modes off, flag and remove per head.
+- One shared scoring engine of eight lanes, finals first and weighted
+  round-robin for the rest.
+- Shared 2048-record egress buffer with a 256-record reserve per head, pool
+  shares, ghost-first then whole-pixel drops that never touch another head, and
+  deficit round-robin output.
+- APB4 register file with per-head shadow registers committed whole at a frame
+  start, per-frame statistics, error counters and an interrupt. The C header is
+  `sw/bsu_regs.h`.
+
+The specification is `doc/interface.rst`, the design is explained in
+`doc/architecture.rst`, and the review findings are in `doc/design_review.rst`.
+
+## Running the checks
+
+The test command, which CI runs through `.ci/run`, is
+
+```
+make -k ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
+`make test` (reference-model tests, unit testbenches and the top-level scenes
+in the four-state simulator and in Verilator) and `make elab` (the synthesis
+tool reads the whole design and refuses latches, loops and undriven or
+multiply driven nets). The vendor tools behind these targets are described in
+`tools/README.rst`.
+
+## Measured results
+
+Results below were measured by the named make target on the default build
+(NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2) unless stated.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| top-level scenes matching the model bit for bit | every scene | see `make test` output | `make test` |
+
+Known issues are listed in `dv/known_issues.txt`.
