@@ -2,3 +2,4 @@
 # needs: gatesyn poppy
 ELAB := tools/elab
 SIM4 := tools/sim4
+SYNTH := tools/synth
