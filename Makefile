@@ -15,11 +15,11 @@ GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab formal synth clean
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab formal
 
 lint: lint-verilator lint-slang
 
@@ -48,6 +48,9 @@ test-top:
 
 elab:
 	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab
+
+formal:
+	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal -j $(JOBS)
 
 synth:
 	$(SYNTH) $(RTL_F) $(TOP) syn/bsu.sdc $(BUILD)/synth

@@ -1,0 +1,156 @@
+// Early jobs: weighted wait bound, phase order and the handshake on the last phase
+
+module bsu_sched_early_check
+  import bsu_pkg::*;
+#(
+    parameter int unsigned NUM_HEADS     = 2,
+    parameter int unsigned ECHOES        = 2,
+    parameter int unsigned KERNEL_RADIUS = 2,
+    parameter int unsigned WEIGHT_MAX    = 15
+) (
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic [NUM_HEADS-1:0][WEIGHT_W-1:0] sched_weight_i,
+    input logic [NUM_HEADS-1:0]               final_valid_i,
+    input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
+    input logic [NUM_HEADS-1:0]               early_valid_i,
+    input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
+    input logic [NUM_HEADS-1:0]               eof_valid_i
+);
+
+  localparam int unsigned BOUND_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
+  localparam int unsigned BOUND_W = $clog2(BOUND_MAX + 2);
+
+  typedef logic [ECHOES-1:0] echo_mask_t;
+
+  logic                       seen;
+  logic       [NUM_HEADS-1:0] early_valid;
+  logic       [NUM_HEADS-1:0] early_ready;
+  echo_mask_t [NUM_HEADS-1:0] early_mask;
+  // The checks read only the control fields of the issue word.
+  // verilator lint_off UNUSEDSIGNAL
+  issue_t                     issue;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The early checks need neither the finals nor the tokens.
+  bsu_sched_env #(
+      .NUM_HEADS    (NUM_HEADS),
+      .ECHOES       (ECHOES),
+      .KERNEL_RADIUS(KERNEL_RADIUS),
+      .WEIGHT_MAX   (WEIGHT_MAX)
+  ) u_env (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sched_weight_i (sched_weight_i),
+      .final_valid_i  (final_valid_i),
+      .final_mask_i   (final_mask_i),
+      .early_valid_i  (early_valid_i),
+      .early_mask_i   (early_mask_i),
+      .eof_valid_i    (eof_valid_i),
+      .seen_o         (seen),
+      .final_valid_o  (),
+      .final_ready_o  (),
+      .final_mask_o   (),
+      .early_valid_o  (early_valid),
+      .early_ready_o  (early_ready),
+      .early_mask_o   (early_mask),
+      .eof_valid_o    (),
+      .eof_ready_o    (),
+      .issue_o        (issue),
+      .eof_out_valid_o(),
+      .eof_out_o      ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Early cycles the other heads may take while one head waits
+  logic [NUM_HEADS-1:0][BOUND_W-1:0] bound;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      bound[h] = '0;
+      for (int unsigned g = 0; g < NUM_HEADS; g++) begin
+        if (g != h) bound[h] += BOUND_W'(sched_weight_i[g]) * BOUND_W'(2 * ECHOES);
+      end
+    end
+  end
+
+  // Job progress as seen on the issue port
+  logic       [NUM_HEADS-1:0]              carry_q;
+  logic       [NUM_HEADS-1:0]              second_q;
+  echo_mask_t [NUM_HEADS-1:0]              done_q;
+  logic       [NUM_HEADS-1:0][BOUND_W-1:0] wait_q;
+
+  logic                                    early_issue;
+  logic       [NUM_HEADS-1:0]              hit;
+  logic       [NUM_HEADS-1:0]              held;
+  logic       [NUM_HEADS-1:0]              second;
+  logic       [NUM_HEADS-1:0]              last;
+  echo_mask_t [NUM_HEADS-1:0]              done;
+  echo_mask_t [NUM_HEADS-1:0]              pick;
+  logic       [NUM_HEADS-1:0][BOUND_W-1:0] waited;
+  echo_mask_t                              issued_echo;
+
+  always_comb begin
+    issued_echo = '0;
+    for (int unsigned e = 0; e < ECHOES; e++) begin
+      issued_echo[e] = (issue.echo_index == ECHO_IDX_W'(e));
+    end
+    early_issue = issue.valid && (issue.phase inside {PHASE_EARLY0, PHASE_EARLY1});
+
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      echo_mask_t left;
+      logic       new_job;
+      new_job   = early_valid[h] && !carry_q[h];
+      second[h] = new_job ? 1'b0 : second_q[h];
+      done[h]   = new_job ? '0 : done_q[h];
+      left      = early_mask[h] & ~done[h];
+      pick[h]   = left & (~left + echo_mask_t'(1));
+      last[h]   = (left & ~pick[h]) == '0;
+      hit[h]    = early_issue && (issue.head == HEAD_W'(h));
+      waited[h] = (early_issue && !hit[h]) ? wait_q[h] + BOUND_W'(1) : wait_q[h];
+      held[h]   = early_valid[h] && !early_ready[h];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q  <= '0;
+      second_q <= '0;
+      done_q   <= '0;
+      wait_q   <= '0;
+    end else if (seen) begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        carry_q[h]  <= held[h];
+        second_q[h] <= held[h] && (second[h] ^ hit[h]);
+        done_q[h]   <= held[h] ? (done[h] | ((hit[h] && second[h]) ? issued_echo : '0)) : '0;
+        if (!early_valid[h] || hit[h]) wait_q[h] <= '0;
+        else if (wait_q[h] != '1) wait_q[h] <= waited[h];
+      end
+    end
+  end
+
+  // Checks on the previous cycle
+  always_comb begin
+    if (seen) begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        // Wait bound
+        if (early_valid[h] && !hit[h]) assert (waited[h] <= bound[h]);
+
+        // Two phases per valid echo, in order, the last one with the handshake
+        if (hit[h]) begin
+          assert (early_valid[h]);
+          assert (issue.phase == (second[h] ? PHASE_EARLY1 : PHASE_EARLY0));
+          assert (issued_echo == pick[h]);
+          assert (!issue.last_echo);
+          assert (issue.center.echo.valid);
+        end
+        assert (early_ready[h] == (hit[h] && second[h] && last[h]));
+
+        // Bound reached
+        cover (early_valid[h] && !hit[h] && (waited[h] == bound[h]));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Run every task of every formal/*.sby file and fail unless all of them pass."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+FORMAL_DIR = Path(__file__).resolve().parent
+ROOT = FORMAL_DIR.parent
+# An undecided proof counts as failed, and so does one that runs out of time.
+WALL_LIMIT_S = 600
+
+
+def sby_tasks(sby):
+    tasks = []
+    section = None
+    for line in sby.read_text().splitlines():
+        header = re.match(r"\[(\w+)\]", line.strip())
+        if header:
+            section = header.group(1)
+        elif section == "tasks" and line.strip() and not line.startswith("#"):
+            tasks.append(line.split()[0].rstrip(":"))
+    return tasks
+
+
+def run_task(sby, task, build):
+    workdir = build / f"{sby.stem}_{task}"
+    log = build / f"{sby.stem}_{task}.log"
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            subprocess.run(["sby", "-f", "-d", str(workdir), sby.name, task], cwd=FORMAL_DIR,
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=WALL_LIMIT_S)
+            status_file = workdir / "status"
+            status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
+            status = "TIMEOUT"
+    return sby.stem, task, status, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "formal"))
+    parser.add_argument("--only", help="run the .sby files whose name contains this")
+    parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8))
+    args = parser.parse_args()
+    build = Path(args.build_dir).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    files = sorted(FORMAL_DIR.glob("*.sby"))
+    if args.only:
+        files = [f for f in files if args.only in f.stem]
+    jobs = [(sby, task) for sby in files for task in sby_tasks(sby)]
+    if not jobs:
+        print("no formal task found")
+        print("0 passed, 1 failed")
+        return 1
+
+    with ThreadPoolExecutor(max_workers=args.j) as pool:
+        results = list(pool.map(lambda job: run_task(job[0], job[1], build), jobs))
+
+    failed = 0
+    for stem, task, status, secs, log in sorted(results):
+        print(f"formal {stem:18s} {task:11s} {status:8s} {secs:7.1f}s  {log}")
+        failed += status != "PASS"
+    print(f"{len(results) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
