@@ -448,9 +448,11 @@ three echoes need 59 M of the 96 M cycles per second. Bursts of up to 8 pixels
 faster than this are absorbed by the pixel FIFO.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
-that read the line store without new input. Each sweep is paced to last at
-least as long as the frame's last line took to arrive, unless pixels of the next
-frame are waiting for it, so a head's output rate stays near its input rate.
+that read the line store without new input. While no next frame has started,
+each sweep is paced to last at least as long as the frame's last line took to
+arrive, so a head's output rate stays near its input rate. Once the next frame
+has started, the sweeps run as fast as the line store and the engine allow,
+because that frame's row R needs the whole flush.
 
 Latency
 -------

@@ -1,0 +1,784 @@
+// Window former and line store against a behavioral window model
+
+module tb_former;
+  import bsu_pkg::*;
+
+  parameter int unsigned NUM_HEADS = 2;
+  parameter int unsigned MAX_COLS = 64;
+  parameter int unsigned ECHOES = 3;
+  parameter int unsigned KERNEL_RADIUS = 2;
+  parameter int unsigned FRAMES = 40;
+  parameter int unsigned SEED = 1;
+
+  localparam int unsigned R = KERNEL_RADIUS;
+  localparam int unsigned LS_WORD_W = 2 * R * SUMMARY_W + R * ECHOES * CENTER_W;
+  localparam int unsigned FIFO_DEPTH = PIXEL_FIFO_DEPTH;
+  localparam int unsigned MAX_CYCLES = 2_000_000;
+
+  typedef center_word_t [ECHOES-1:0] centers_t;
+
+  typedef struct packed {
+    pixel_hdr_t hdr;
+    centers_t   echoes;
+  } entry_t;
+
+  typedef struct {
+    int                   frame;
+    logic [ROW_W-1:0]     row;
+    logic [COL_W-1:0]     col;
+    summary_t [LANES-1:0] lanes;
+    centers_t             echoes;
+  } final_exp_t;
+
+  typedef struct {
+    int                        frame;
+    logic [ROW_W-1:0]          row;
+    logic [COL_W-1:0]          col;
+    summary_t [1:0][LANES-1:0] lanes;
+    centers_t                  echoes;
+  } early_exp_t;
+
+  typedef struct {
+    int                frame;
+    bit                started;
+    cause_e            cause;
+    logic              had_work;
+    logic [STAT_W-1:0] echoes_in;
+    logic [STAT_W-1:0] sat_pixels;
+    logic [STAT_W-1:0] drop_abort;
+  } token_exp_t;
+
+  logic clk;
+  logic rst_n;
+  logic check_now;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Shared line store
+  logic [NUM_HEADS-1:0]                ls_req;
+  logic [NUM_HEADS-1:0]                ls_we;
+  logic [NUM_HEADS-1:0][    COL_W-1:0] ls_addr;
+  logic [NUM_HEADS-1:0][LS_WORD_W-1:0] ls_wdata;
+  logic [NUM_HEADS-1:0][LS_WORD_W-1:0] ls_wmask;
+  logic [NUM_HEADS-1:0]                ls_gnt;
+  logic [NUM_HEADS-1:0]                ls_rvalid;
+  logic [NUM_HEADS-1:0][LS_WORD_W-1:0] ls_rdata;
+  logic [NUM_HEADS-1:0]                head_done;
+
+  bsu_line_store #(
+      .NUM_HEADS(NUM_HEADS),
+      .MAX_COLS (MAX_COLS),
+      .WORD_W   (LS_WORD_W)
+  ) u_line_store (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .req_i   (ls_req),
+      .we_i    (ls_we),
+      .addr_i  (ls_addr),
+      .wdata_i (ls_wdata),
+      .wmask_i (ls_wmask),
+      .gnt_o   (ls_gnt),
+      .rvalid_o(ls_rvalid),
+      .rdata_o (ls_rdata)
+  );
+
+  function automatic logic any_echo(input centers_t centers);
+    for (int e = 0; e < ECHOES; e++) if (centers[e].echo.valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int echo_count(input centers_t centers);
+    int count = 0;
+    for (int e = 0; e < ECHOES; e++) count += int'(centers[e].echo.valid);
+    return count;
+  endfunction
+
+  function automatic int final_kernel(input int lane);
+    return (R > 1) ? int'(KMAP_R2[2][lane]) : int'(KMAP_R1[lane]);
+  endfunction
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
+
+    // Stimulus and expected results
+    entry_t      entries         [     $];
+    int          entry_gap       [     $];
+    int          pop_time        [     $];
+    final_exp_t  finals          [     $];
+    early_exp_t  earlies         [     $];
+    token_exp_t  tokens          [     $];
+    geom_t       start_geom      [     $];
+    int          start_frame     [     $];
+    logic        start_parity    [     $];
+    geom_t       frame_geom      [FRAMES];
+    logic        frame_parity    [FRAMES];
+    int unsigned rng;
+    int          aggressor_final;
+    int          aggressor_early;
+    int          finals_seen;
+    int          earlies_seen;
+    int          tokens_seen;
+
+    // Flush pacing probes: a slow last line followed by silence (1) or by a fast
+    // next frame (2)
+    int          pace_mode       [FRAMES];
+    int          last_line_first [FRAMES];
+    int          last_line_last  [FRAMES];
+    int          next_row_r      [FRAMES];
+    int          sweep_first_time[FRAMES];
+    int          sweep_first_col [FRAMES];
+    int          sweep_last_time [FRAMES];
+    int          sweep_last_col  [FRAMES];
+    int          pace_checks;
+    int          hold_index;
+
+    function automatic int unsigned rand_int(input int unsigned range);
+      rng ^= rng << 13;
+      rng ^= rng >> 17;
+      rng ^= rng << 5;
+      return rng % range;
+    endfunction
+
+    function automatic void push(input entry_t entry, input int gap);
+      entries.push_back(entry);
+      entry_gap.push_back(gap);
+    endfunction
+
+    function automatic entry_t abort_entry(input cause_e cause);
+      entry_t entry = '0;
+      entry.hdr.abort_valid = 1'b1;
+      entry.hdr.abort_cause = cause;
+      return entry;
+    endfunction
+
+    task automatic build();
+      bit parity = 1'b0;
+      bit merge_abort = 1'b0;
+      int pace_next = 0;
+      for (int f = 0; f < FRAMES; f++) begin
+        int         cols = 16 + int'(rand_int(9));
+        int         rows = 2 * R + 1 + int'(rand_int(5));
+        int         fate = int'(rand_int(10));
+        int         accepted;
+        bit         directed = (h == 0) && (f == 0);
+        summary_t   sums                                 [][];
+        centers_t   echoes                               [][];
+        token_exp_t token;
+        int         scored_echoes = 0;
+        int         rate = 1 + int'(rand_int(12));
+        int         pace_from = pace_next;
+
+        token = '{
+            frame: f,
+            started: 1'b1,
+            cause: CAUSE_NONE,
+            had_work: 1'b0,
+            echoes_in: '0,
+            sat_pixels: '0,
+            drop_abort: '0
+        };
+        if (directed) begin
+          cols = 16;
+          rows = 7;
+          fate = 0;
+        end
+
+        // Every run starts with two complete frames, the second with a slow last
+        // line, then a frame that comes fast and is truncated within its first R
+        // rows while the flush before it runs. The scheduler holds the token of
+        // frame 1 until frame 3 has passed row R, so the truncated frame closes
+        // after a frame on the same bank has started work. Frames 4 and 5 are
+        // complete, and the token of frame 4 is slow to leave the scorer, so frame
+        // 6 has to wait for its bank. Frames 6 to 8 are complete, and the last
+        // lines of 6 and 7 come slowly, followed by silence and by a fast frame.
+        // Frame 9 never gets a pixel.
+        if (f <= 1 || (f >= 3 && f <= 8)) fate = 0;
+        if (f == 2) fate = 6;
+        if (f == 9) fate = 9;
+        pace_next    = 0;
+        pace_mode[f] = 0;
+        if (f == 1 || f == 7) begin
+          pace_mode[f] = 2;
+        end else if (f == 6) begin
+          pace_mode[f] = 1;
+        end else if (f > 5 && fate < 6 && f + 1 < FRAMES && rand_int(4) == 0) begin
+          pace_mode[f] = 1 + int'(rand_int(2));
+        end
+
+        // Frame whose first pixel never completed
+        if (fate == 9) begin
+          if (merge_abort) push(abort_entry(CAUSE_TRUNCATED), 0);
+          merge_abort   = 1'b0;
+          pace_next     = 0;
+          token.started = 1'b0;
+          token.cause   = cause_e'(3'(1 + rand_int(3)));
+          tokens.push_back(token);
+          push(abort_entry(token.cause),
+               (pace_from == 1) ? 2 * int'(R) * 40 * 24 + 400 : int'(rand_int(4)));
+          continue;
+        end
+
+        accepted = rows * cols;
+        if (f == 2) begin
+          accepted = 1 + int'(rand_int(R * cols - 1));
+        end else if (fate >= 6) begin
+          accepted = (rand_int(2) == 0) ? 1 + int'(rand_int(3 * cols)) :
+              1 + int'(rand_int(rows * cols - 1));
+        end
+
+        // Pixels
+        sums   = new[rows];
+        echoes = new[rows];
+        for (int r = 0; r < rows; r++) begin
+          sums[r]   = new[cols];
+          echoes[r] = new[cols];
+          for (int c = 0; c < cols; c++) begin
+            summary_t sum = '0;
+            centers_t cw = '0;
+            if (directed) begin
+              if (r == 3 && c == 5) begin
+                sum.present   = 1'b1;
+                sum.source    = SAT_SRC_PILEUP;
+                sum.range     = 14'd1234;
+                sum.intensity = 12'd4000;
+              end
+              cw[0].echo.valid = 1'b1;
+              cw[0].echo.range = RANGE_W'(r * 64 + c);
+            end else begin
+              if (rand_int(6) == 0) begin
+                sum.present   = 1'b1;
+                sum.source    = sat_src_e'(rand_int(2));
+                sum.range     = RANGE_W'(rand_int(1 << RANGE_W));
+                sum.intensity = INTENSITY_W'(1 + rand_int((1 << INTENSITY_W) - 1));
+              end
+              for (int e = 0; e < ECHOES; e++) begin
+                if (rand_int(5) < 2) begin
+                  cw[e].echo.valid  = 1'b1;
+                  cw[e].echo.range  = RANGE_W'(rand_int(1 << RANGE_W));
+                  cw[e].echo.amp    = AMP_W'(rand_int(1 << AMP_W));
+                  cw[e].echo.width  = WIDTH_W'(rand_int(1 << WIDTH_W));
+                  cw[e].echo.pileup = 1'(rand_int(2));
+                  cw[e].saturated   = 1'(rand_int(2));
+                end
+              end
+            end
+            sums[r][c]   = sum;
+            echoes[r][c] = cw;
+          end
+        end
+
+        frame_geom[f] = '{rows: COUNT_W'(rows), cols: COUNT_W'(cols)};
+        start_geom.push_back(frame_geom[f]);
+        start_frame.push_back(f);
+        parity = !parity;
+        start_parity.push_back(parity);
+
+        for (int i = 0; i < accepted; i++) begin
+          entry_t entry = '0;
+          int gap;
+          int r = i / cols;
+          int c = i % cols;
+          if (i == 0 && merge_abort) begin
+            entry.hdr.abort_valid = 1'b1;
+            entry.hdr.abort_cause = CAUSE_TRUNCATED;
+          end
+          entry.hdr.pixel_valid = 1'b1;
+          entry.hdr.frame_start = (i == 0);
+          entry.hdr.line_end    = (c == cols - 1);
+          entry.hdr.frame_end   = (i == rows * cols - 1);
+          entry.hdr.row         = ROW_W'(r);
+          entry.hdr.col         = COL_W'(c);
+          entry.hdr.summary     = sums[r][c];
+          entry.echoes          = echoes[r][c];
+          if (pace_mode[f] != 0 && r == rows - 1) begin
+            gap = 40;
+            if (c == 0) last_line_first[f] = entries.size();
+            if (c == cols - 1) last_line_last[f] = entries.size();
+          end else if (pace_from == 2 && i < (R + 1) * cols) begin
+            gap = 0;
+          end else if (pace_from == 1 && i == 0) begin
+            gap = 2 * int'(R) * 40 * cols + 400;
+          end else begin
+            gap = int'(rand_int(rate));
+          end
+          if (pace_from == 2 && i == R * cols) next_row_r[f-1] = entries.size();
+          if (f == 3 && i == R * cols) hold_index = entries.size();
+          push(entry, gap);
+          token.echoes_in += STAT_W'(echo_count(echoes[r][c]));
+          token.sat_pixels += STAT_W'(sums[r][c].present);
+        end
+        merge_abort = 1'b0;
+
+        // Expected jobs, in raster order of their centers
+        for (int r = 0; r < rows; r++) begin
+          for (int c = 0; c < cols; c++) begin
+            bit do_final;
+            bit do_early;
+            if (r * cols + c >= accepted || !any_echo(echoes[r][c])) continue;
+            do_final = (accepted == rows * cols) ||
+                       ((r + R < rows) && ((r + R) * cols + ((c + R < cols) ? c + R : cols - 1)
+                                           < accepted));
+            do_early = (R > 1) && ((accepted == rows * cols) ||
+                                   ((r + R < rows) &&
+                                    ((r + R) * cols + ((c + 1 < cols) ? c + 1 : cols - 1)
+                                     < accepted)));
+            if (do_final) begin
+              final_exp_t item;
+              item.frame  = f;
+              item.row    = ROW_W'(r);
+              item.col    = COL_W'(c);
+              item.echoes = echoes[r][c];
+              for (int l = 0; l < LANES; l++) begin
+                int k = final_kernel(l);
+                int y = r + kernel_dy(k);
+                int x = c + kernel_dx(k);
+                item.lanes[l] = (y >= 0 && y < rows && x >= 0 && x < cols) ? sums[y][x] : '0;
+              end
+              finals.push_back(item);
+              scored_echoes += echo_count(echoes[r][c]);
+              token.had_work = 1'b1;
+            end
+            if (do_early) begin
+              early_exp_t item;
+              item.frame  = f;
+              item.row    = ROW_W'(r);
+              item.col    = COL_W'(c);
+              item.echoes = echoes[r][c];
+              for (int p = 0; p < 2; p++) begin
+                for (int l = 0; l < LANES; l++) begin
+                  int k = int'(KMAP_R2[p][l]);
+                  int y = r + kernel_dy(k);
+                  int x = c + kernel_dx(k);
+                  item.lanes[p][l] = (y >= 0 && y < rows && x >= 0 && x < cols) ? sums[y][x] : '0;
+                end
+              end
+              earlies.push_back(item);
+              token.had_work = 1'b1;
+            end
+          end
+        end
+
+        // Frame end or abort
+        if (accepted < rows * cols) begin
+          // Parity and slots go back when no pixel of row R was accepted.
+          if (accepted <= R * cols) parity = !parity;
+          token.drop_abort = token.echoes_in - STAT_W'(scored_echoes);
+          if (f + 1 < FRAMES && rand_int(2) == 0) begin
+            token.cause = CAUSE_TRUNCATED;
+            merge_abort = 1'b1;
+          end else begin
+            token.cause = cause_e'(3'(1 + rand_int(3)));
+            push(abort_entry(token.cause), int'(rand_int(rate)));
+          end
+        end
+        tokens.push_back(token);
+        pace_next = pace_mode[f];
+      end
+      if (merge_abort) push(abort_entry(CAUSE_TRUNCATED), 0);
+    endtask
+
+    // Former under test
+    logic                             pix_valid;
+    logic                             pix_ready;
+    entry_t                           pix_head;
+    bank_cfg_t [      1:0]            bank;
+    logic                             bank_load;
+    logic                             bank_load_parity;
+    logic                             final_valid;
+    logic                             final_ready;
+    job_t                             final_job;
+    summary_t  [LANES-1:0]            final_lanes;
+    centers_t                         final_echoes;
+    logic                             early_valid;
+    logic                             early_ready;
+    job_t                             early_job;
+    summary_t  [      1:0][LANES-1:0] early_lanes;
+    centers_t                         early_echoes;
+    logic                             eof_valid;
+    logic                             eof_ready;
+    eof_t                             eof;
+    logic                             eof_done;
+    logic                             eof_done_parity;
+    logic                             eof_done_work;
+
+    bsu_window_former #(
+        .HEAD         (h),
+        .MAX_COLS     (MAX_COLS),
+        .ECHOES       (ECHOES),
+        .KERNEL_RADIUS(KERNEL_RADIUS),
+        .LS_WORD_W    (LS_WORD_W)
+    ) u_former (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .pix_valid_i       (pix_valid),
+        .pix_ready_o       (pix_ready),
+        .pix_hdr_i         (pix_head.hdr),
+        .pix_echoes_i      (pix_head.echoes),
+        .ls_req_o          (ls_req[h]),
+        .ls_we_o           (ls_we[h]),
+        .ls_addr_o         (ls_addr[h]),
+        .ls_wdata_o        (ls_wdata[h]),
+        .ls_wmask_o        (ls_wmask[h]),
+        .ls_gnt_i          (ls_gnt[h]),
+        .ls_rvalid_i       (ls_rvalid[h]),
+        .ls_rdata_i        (ls_rdata[h]),
+        .bank_i            (bank),
+        .bank_load_o       (bank_load),
+        .bank_load_parity_o(bank_load_parity),
+        .final_valid_o     (final_valid),
+        .final_ready_i     (final_ready),
+        .final_job_o       (final_job),
+        .final_lanes_o     (final_lanes),
+        .final_echoes_o    (final_echoes),
+        .early_valid_o     (early_valid),
+        .early_ready_i     (early_ready),
+        .early_job_o       (early_job),
+        .early_lanes_o     (early_lanes),
+        .early_echoes_o    (early_echoes),
+        .eof_valid_o       (eof_valid),
+        .eof_ready_i       (eof_ready),
+        .eof_o             (eof),
+        .eof_done_i        (eof_done),
+        .eof_done_parity_i (eof_done_parity),
+        .eof_done_work_i   (eof_done_work)
+    );
+
+    // Pixel FIFO: show-ahead, each entry pushed a set gap after the one before
+    entry_t fifo       [$];
+    int     next_entry;
+    int     last_push;
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (pix_valid && pix_ready) begin
+          fifo.pop_front();
+          pop_time.push_back(cycle);
+        end
+        if (next_entry < entries.size() && fifo.size() < FIFO_DEPTH &&
+            cycle >= last_push + entry_gap[next_entry]) begin
+          fifo.push_back(entries[next_entry]);
+          next_entry++;
+          last_push = cycle;
+        end
+      end
+      pix_valid <= (fifo.size() != 0);
+      pix_head  <= (fifo.size() != 0) ? fifo[0] : '0;
+    end
+
+    // Frame banks, loaded from the geometry of each frame start in order
+    always @(posedge clk) begin
+      if (rst_n && bank_load) begin
+        if (start_frame.size() == 0) begin
+          $error("head %0d: bank load without a frame start", h);
+          errors++;
+        end else begin
+          automatic int   f = start_frame.pop_front();
+          automatic logic expect_parity = start_parity.pop_front();
+          bank[bank_load_parity].geom <= start_geom.pop_front();
+          frame_parity[f] = bank_load_parity;
+          if (bank_load_parity !== expect_parity) begin
+            $error("head %0d: frame %0d loads bank %0d, expected %0d", h, f, bank_load_parity,
+                   expect_parity);
+            errors++;
+          end
+        end
+      end
+    end
+
+    // Scheduler and scorer: random acceptance, finals before earlies, tokens last
+    int done_at[$];
+    logic done_parity[$];
+    logic done_work[$];
+
+    always @(negedge clk) begin
+      final_ready <= final_valid && (rand_int(4) != 0);
+      early_ready <= early_valid && !final_valid && (rand_int(3) != 0);
+      eof_ready <= eof_valid && !final_valid && !early_valid && (rand_int(
+          3
+      ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index);
+    end
+
+    always @(posedge clk) begin
+      eof_done <= 1'b0;
+      if (rst_n) begin
+        if (done_at.size() != 0 && done_at[0] <= cycle) begin
+          void'(done_at.pop_front());
+          eof_done        <= 1'b1;
+          eof_done_parity <= done_parity.pop_front();
+          eof_done_work   <= done_work.pop_front();
+        end
+
+        if (final_valid && final_ready) begin
+          final_exp_t item;
+          finals_seen++;
+          if (finals.size() == 0) begin
+            $error("head %0d: unexpected final job row %0d col %0d", h, final_job.row,
+                   final_job.col);
+            errors++;
+          end else begin
+            item = finals.pop_front();
+            if (final_job.row !== item.row || final_job.col !== item.col ||
+                final_job.parity !== frame_parity[item.frame] ||
+                final_lanes !== item.lanes || final_echoes !== item.echoes) begin
+              $error(
+                  "head %0d frame %0d: final job (%0d, %0d) p%0d differs, expected (%0d, %0d) p%0d",
+                  h, item.frame, final_job.row, final_job.col, final_job.parity, item.row,
+                  item.col, frame_parity[item.frame]);
+              errors++;
+            end
+            if (pace_mode[item.frame] != 0 &&
+                32'(item.row) == 32'(frame_geom[item.frame].rows) - 1) begin
+              if (sweep_first_time[item.frame] < 0) begin
+                sweep_first_time[item.frame] = cycle;
+                sweep_first_col[item.frame]  = int'(item.col);
+              end
+              sweep_last_time[item.frame] = cycle;
+              sweep_last_col[item.frame]  = int'(item.col);
+            end
+            if (bank[final_job.parity].geom !== frame_geom[item.frame]) begin
+              $error("head %0d frame %0d: bank changed under a pending job", h, item.frame);
+              errors++;
+            end
+            if (h == 0 && item.frame == 0) begin
+              for (int l = 0; l < LANES; l++) aggressor_final += int'(final_lanes[l].present);
+              // The aggressor sits at (3, 5), in the newest column of center (3, 5 - R).
+              if (item.row == 3 && item.col == COL_W'(5 - R)) begin
+                for (int l = 0; l < LANES; l++) begin
+                  if (final_lanes[l].present !== (l == ((R > 1) ? 5 : 4))) begin
+                    $error("center (3, %0d): lane %0d present %0b", 5 - R, l,
+                           final_lanes[l].present);
+                    errors++;
+                  end
+                end
+              end
+            end
+          end
+        end
+
+        if (early_valid && early_ready) begin
+          early_exp_t item;
+          earlies_seen++;
+          if (earlies.size() == 0) begin
+            $error("head %0d: unexpected early job row %0d col %0d", h, early_job.row,
+                   early_job.col);
+            errors++;
+          end else begin
+            item = earlies.pop_front();
+            if (early_job.row !== item.row || early_job.col !== item.col ||
+                early_job.parity !== frame_parity[item.frame] ||
+                early_lanes !== item.lanes || early_echoes !== item.echoes) begin
+              $error("head %0d frame %0d: early job (%0d, %0d) differs, expected (%0d, %0d)", h,
+                     item.frame, early_job.row, early_job.col, item.row, item.col);
+              errors++;
+            end
+            if (h == 0 && item.frame == 0) begin
+              for (int p = 0; p < 2; p++) begin
+                for (int l = 0; l < LANES; l++) aggressor_early += int'(early_lanes[p][l].present);
+              end
+            end
+          end
+        end
+
+        if (eof_valid && eof_ready) begin
+          token_exp_t item;
+          item.frame = -1;
+          tokens_seen++;
+          if (tokens.size() == 0) begin
+            $error("head %0d: unexpected token", h);
+            errors++;
+          end else begin
+            item = tokens.pop_front();
+            if ((finals.size() != 0 && finals[0].frame <= item.frame) ||
+                (earlies.size() != 0 && earlies[0].frame <= item.frame)) begin
+              $error("head %0d frame %0d: token ahead of the frame's jobs", h, item.frame);
+              errors++;
+            end
+            if (eof.head !== HEAD_W'(h) || eof.cause !== item.cause ||
+                eof.had_work !== item.had_work || eof.stats.echoes_in !== item.echoes_in ||
+                eof.stats.sat_pixels !== item.sat_pixels ||
+                eof.stats.drop_abort !== item.drop_abort || eof.stats.ghosts_flagged !== '0 ||
+                eof.stats.admitted !== '0 ||
+                (item.started && eof.parity !== frame_parity[item.frame])) begin
+              $error(
+                  "head %0d frame %0d: token %p, expected cause %0d work %0b in %0d sat %0d drop %0d",
+                  h, item.frame, eof, item.cause, item.had_work, item.echoes_in, item.sat_pixels,
+                  item.drop_abort);
+              errors++;
+            end
+          end
+          if (item.frame == 4) done_at.push_back(cycle + 6000);
+          else done_at.push_back(cycle + 2 + int'(rand_int(40)));
+          done_parity.push_back(eof.parity);
+          done_work.push_back(eof.had_work);
+        end
+      end
+    end
+
+    // Hazards reached, counted on the former's own signals
+    int behind_sweep;
+    int abort_waits;
+    int rewinds;
+    int rewinds_behind_flush;
+    int empty_aborts;
+    int bank_waits;
+    int rushed_steps;
+    int parked_aborts;
+    int second_aborts;
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        behind_sweep += int'(u_former.pix_write_gnt && u_former.flush_q);
+        abort_waits += int'(u_former.abort_pending && u_former.flush_q);
+        rewinds += int'(u_former.abort_go && u_former.in_frame_q && !u_former.row_r_seen_q);
+        rewinds_behind_flush += int'(u_former.abort_pending && u_former.flush_q &&
+                                     u_former.in_frame_q && !u_former.row_r_seen_q);
+        empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
+        bank_waits   += int'(u_former.pixel_pending && u_former.pix_hdr_i.frame_start &&
+                             u_former.busy_q[!u_former.parity_q]);
+        rushed_steps += int'(u_former.flush_raise && !u_former.credit_q);
+        parked_aborts += int'(u_former.abort_park);
+        second_aborts += int'(u_former.abort_pending && u_former.late_q);
+      end
+    end
+
+    // End of test
+    always @(posedge check_now) begin
+      $display("head %0d: %0d finals, %0d earlies, %0d tokens checked", h, finals_seen,
+               earlies_seen, tokens_seen);
+      if (finals.size() != 0 || earlies.size() != 0 || tokens.size() != 0) begin
+        $error("head %0d: %0d finals, %0d earlies, %0d tokens never came", h, finals.size(),
+               earlies.size(), tokens.size());
+        errors++;
+      end
+      if (tokens_seen != FRAMES || finals_seen == 0) begin
+        $error("head %0d: too little traffic checked", h);
+        errors++;
+      end
+
+      // Pacing: a sweep lasts about as long as the frame's last line took to
+      // arrive, unless the next frame's pixels wait for it.
+      for (int f = 0; f < FRAMES; f++) begin
+        int line_time;
+        int cols;
+        if (pace_mode[f] == 0) continue;
+        line_time = pop_time[last_line_last[f]] - pop_time[last_line_first[f]];
+        cols = int'(frame_geom[f].cols);
+        if (pace_mode[f] == 1 && sweep_first_time[f] >= 0 &&
+            sweep_last_col[f] - sweep_first_col[f] >= 8) begin
+          int span;
+          int low;
+          int high;
+          span = sweep_last_time[f] - sweep_first_time[f];
+          low  = (sweep_last_col[f] - sweep_first_col[f] - 4) * line_time / cols - 64;
+          high = (sweep_last_col[f] - sweep_first_col[f] + 4) * line_time / cols + 256;
+          pace_checks++;
+          if (span < low || span > high) begin
+            $error("head %0d frame %0d: last sweep took %0d cycles for a %0d-cycle line", h, f,
+                   span, line_time);
+            errors++;
+          end
+        end
+        if (pace_mode[f] == 2 && next_row_r[f] >= 0 && next_row_r[f] < pop_time.size()) begin
+          int wait_time;
+          wait_time = pop_time[next_row_r[f]] - pop_time[last_line_last[f]];
+          pace_checks++;
+          if (wait_time > int'(R) * line_time / 2) begin
+            $error("head %0d frame %0d: next frame reached row R after %0d cycles, line %0d", h, f,
+                   wait_time, line_time);
+            errors++;
+          end
+        end
+      end
+      $display("head %0d: %0d pacing checks", h, pace_checks);
+
+      // Hazards reached
+      $display("head %0d: cycles writing behind a sweep %0d, abort waiting %0d", h, behind_sweep,
+               abort_waits);
+      $display("head %0d: rewinds %0d, cycles of a rewind waiting for a flush %0d", h, rewinds,
+               rewinds_behind_flush);
+      $display("head %0d: aborts without pixels %0d, bank waits %0d, rushed flush steps %0d", h,
+               empty_aborts, bank_waits, rushed_steps);
+      $display("head %0d: aborts parked behind a flush %0d, cycles of a second abort waiting %0d",
+               h, parked_aborts, second_aborts);
+      if (behind_sweep == 0 || rewinds == 0 || rewinds_behind_flush == 0 || empty_aborts == 0 ||
+          bank_waits == 0 || rushed_steps == 0 || parked_aborts == 0 || pace_checks < 2) begin
+        $error("head %0d: stimulus missed a hazard", h);
+        errors++;
+      end
+
+      if (h == 0 && (aggressor_final != 8 || aggressor_early != ((R > 1) ? 16 : 0))) begin
+        $error("aggressor seen in %0d final and %0d early lanes", aggressor_final, aggressor_early);
+        errors++;
+      end
+    end
+
+    assign head_done[h] = (next_entry == entries.size()) && (fifo.size() == 0) &&
+                          (tokens.size() == 0) && (done_at.size() == 0);
+
+    initial begin
+      rng = 32'h1234_5677 + 32'(SEED) * 32'h9E37_79B9 + 32'(h) * 32'h85EB_CA6B;
+      next_entry = 0;
+      last_push = 0;
+      pace_checks = 0;
+      hold_index = 0;
+      behind_sweep = 0;
+      abort_waits = 0;
+      rewinds = 0;
+      rewinds_behind_flush = 0;
+      empty_aborts = 0;
+      bank_waits = 0;
+      rushed_steps = 0;
+      parked_aborts = 0;
+      second_aborts = 0;
+      pix_valid = 1'b0;
+      pix_head = '0;
+      for (int f = 0; f < FRAMES; f++) begin
+        next_row_r[f] = -1;
+        sweep_first_time[f] = -1;
+      end
+      bank = '0;
+      final_ready = 1'b0;
+      early_ready = 1'b0;
+      eof_ready = 1'b0;
+      eof_done = 1'b0;
+      eof_done_parity = 1'b0;
+      eof_done_work = 1'b0;
+      aggressor_final = 0;
+      aggressor_early = 0;
+      finals_seen = 0;
+      earlies_seen = 0;
+      tokens_seen = 0;
+      build();
+    end
+  end
+
+  initial begin
+    errors    = 0;
+    cycle     = 0;
+    check_now = 1'b0;
+    rst_n     = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (!(&head_done) && cycle < MAX_CYCLES) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    check_now = 1'b1;
+    repeat (2) @(posedge clk);
+
+    if (cycle >= MAX_CYCLES) begin
+      $error("timeout");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,753 @@
+// We turn one head's pixel stream into window columns. Every pixel reads its column
+// word from the line store and then writes its own summary and center words into
+// the slots that two ring pointers name, and the words read reach bsu_window_regs
+// in issue order through a short step queue. After a frame's last line we sweep
+// the line store R more times, at the pace of that line until the next frame
+// begins and at full speed after that, while the next frame's first R rows are
+// written behind the sweeps.
+
+`include "bsu_assert.svh"
+
+module bsu_window_former
+  import bsu_pkg::*;
+#(
+    parameter int unsigned HEAD          = 0,
+    parameter int unsigned MAX_COLS      = 512,
+    parameter int unsigned ECHOES        = 3,
+    parameter int unsigned KERNEL_RADIUS = 2,
+    parameter int unsigned LS_WORD_W     = 304
+) (
+    input logic clk_i,
+    // The assertions' disable condition reads the reset, which lint takes for a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Pixel FIFO
+    input  logic                      pix_valid_i,
+    output logic                      pix_ready_o,
+    input  pixel_hdr_t                pix_hdr_i,
+    input  center_word_t [ECHOES-1:0] pix_echoes_i,
+
+    // Line store
+    output logic                 ls_req_o,
+    output logic                 ls_we_o,
+    output logic [    COL_W-1:0] ls_addr_o,
+    output logic [LS_WORD_W-1:0] ls_wdata_o,
+    output logic [LS_WORD_W-1:0] ls_wmask_o,
+    input  logic                 ls_gnt_i,
+    input  logic                 ls_rvalid_i,
+    input  logic [LS_WORD_W-1:0] ls_rdata_i,
+
+    // Frame banks
+    input  bank_cfg_t [1:0] bank_i,
+    output logic            bank_load_o,
+    output logic            bank_load_parity_o,
+
+    // Jobs and end-of-frame token
+    output logic                                 final_valid_o,
+    input  logic                                 final_ready_i,
+    output job_t                                 final_job_o,
+    output summary_t     [ LANES-1:0]            final_lanes_o,
+    output center_word_t [ECHOES-1:0]            final_echoes_o,
+    output logic                                 early_valid_o,
+    input  logic                                 early_ready_i,
+    output job_t                                 early_job_o,
+    output summary_t     [       1:0][LANES-1:0] early_lanes_o,
+    output center_word_t [ECHOES-1:0]            early_echoes_o,
+    output logic                                 eof_valid_o,
+    input  logic                                 eof_ready_i,
+    output eof_t                                 eof_o,
+    input  logic                                 eof_done_i,
+    input  logic                                 eof_done_parity_i,
+    input  logic                                 eof_done_work_i
+);
+
+  localparam int unsigned R = KERNEL_RADIUS;
+  localparam int unsigned SPAN = 2 * R + 1;
+  localparam int unsigned SUM_SLOTS = 2 * R;
+  localparam int unsigned CTR_SLOTS = R;
+  localparam int unsigned SUM_PTR_W = $clog2(SUM_SLOTS);
+  localparam int unsigned CTR_PTR_W = (CTR_SLOTS > 1) ? $clog2(CTR_SLOTS) : 1;
+  localparam int unsigned SWEEP_W = $clog2(R + 1);
+  // Four entries cover the two-cycle read return and a scheduler that answers a
+  // cycle late. The pointers wrap on their own.
+  localparam int unsigned STEP_DEPTH = 4;
+  localparam int unsigned IDX_W = $clog2(STEP_DEPTH);
+  localparam int unsigned COUNT_Q_W = $clog2(STEP_DEPTH + 1);
+  // Line times saturate near 11 ms. A slower head only gets a faster flush.
+  localparam int unsigned LINE_TIME_W = 20;
+  localparam int unsigned PACE_W = LINE_TIME_W + 1;
+
+  typedef center_word_t [ECHOES-1:0] centers_t;
+  typedef summary_t [SPAN-1:0] column_t;
+
+  // Column word in the line store, summary slots in the low bits
+  typedef struct packed {
+    centers_t [CTR_SLOTS-1:0] centers;
+    summary_t [SUM_SLOTS-1:0] summaries;
+  } line_word_t;
+
+  typedef enum logic [1:0] {
+    STEP_COLUMN = 2'd0,
+    STEP_EOF    = 2'd1,
+    STEP_ABORT  = 2'd2
+  } step_kind_e;
+
+  typedef struct packed {
+    step_kind_e        kind;
+    logic              line_end;
+    logic              parity;
+    logic [ROW_W-1:0]  row;
+    logic [COL_W-1:0]  col;
+    cause_e            cause;
+    logic              row_r_seen;
+    logic [STAT_W-1:0] echoes_in;
+    logic [STAT_W-1:0] sat_pixels;
+  } step_t;
+
+  typedef struct packed {
+    logic [IDX_W-1:0]     index;
+    logic [SUM_PTR_W-1:0] sum_base;
+    logic [CTR_PTR_W-1:0] ctr_slot;
+    logic [SUM_SLOTS-1:0] rows_in;
+  } read_tag_t;
+
+  function automatic logic [CTR_PTR_W-1:0] ctr_next(input logic [CTR_PTR_W-1:0] slot,
+                                                    input logic [CTR_PTR_W-1:0] offset);
+    return (CTR_SLOTS == 1) ? '0 : slot + offset;
+  endfunction
+
+  function automatic logic [ECHO_CNT_W-1:0] valid_echoes(input centers_t centers);
+    logic [ECHO_CNT_W-1:0] count;
+    count = '0;
+    for (int unsigned e = 0; e < ECHOES; e++) begin
+      count += ECHO_CNT_W'(centers[e].echo.valid);
+    end
+    return count;
+  endfunction
+
+  if ($bits(line_word_t) != LS_WORD_W) begin : g_word_check
+    $error("LS_WORD_W does not match the column word layout");
+  end
+
+  // Pixel side state
+
+  logic                        parity_q;
+  logic                        in_frame_q;
+  logic                        row_r_seen_q;
+  logic      [  SUM_PTR_W-1:0] sum_ptr_q;
+  logic      [  CTR_PTR_W-1:0] ctr_ptr_q;
+  logic                        start_parity_q;
+  logic      [  SUM_PTR_W-1:0] start_sum_ptr_q;
+  logic      [  CTR_PTR_W-1:0] start_ctr_ptr_q;
+  logic      [     STAT_W-1:0] echoes_in_q;
+  logic      [     STAT_W-1:0] sat_pixels_q;
+  logic                        abort_done_q;
+  logic                        read_done_q;
+  logic      [LINE_TIME_W-1:0] line_time_q;
+  logic      [            1:0] busy_q;
+
+  // Abort parked behind a flush
+  logic                        late_q;
+  step_t                       late_step_q;
+  logic                        late_alloc;
+
+  // Flush side state
+  logic                        flush_q;
+  logic                        flush_parity_q;
+  logic      [  SUM_PTR_W-1:0] flush_sum_ptr_q;
+  logic      [  CTR_PTR_W-1:0] flush_ctr_ptr_q;
+  logic      [    SWEEP_W-1:0] sweep_q;
+  logic      [      COL_W-1:0] sweep_col_q;
+  logic                        flush_req_q;
+  logic                        credit_q;
+  logic      [     PACE_W-1:0] pace_q;
+  logic      [LINE_TIME_W-1:0] pace_line_q;
+  logic      [     STAT_W-1:0] flush_echoes_q;
+  logic      [     STAT_W-1:0] flush_sat_q;
+
+  // Step queue
+  step_t     [ STEP_DEPTH-1:0] step_q;
+  column_t   [ STEP_DEPTH-1:0] column_q;
+  centers_t  [ STEP_DEPTH-1:0] centers_q;
+  logic      [ STEP_DEPTH-1:0] filled_q;
+  logic      [      IDX_W-1:0] head_q;
+  logic      [      IDX_W-1:0] tail_q;
+  logic      [  COUNT_Q_W-1:0] count_q;
+  logic                        queue_room;
+  read_tag_t                   tag_d;
+  read_tag_t [            1:0] tag_q;
+  logic      [            1:0] tag_valid_q;
+
+  // Head entry decode
+  logic                        abort_pending;
+  logic                        pixel_pending;
+  logic                        center_row;
+  logic                        swept;
+  logic                        pixel_go;
+  logic                        pix_req;
+  logic                        pix_read;
+  logic                        pix_read_gnt;
+  logic                        pix_write_gnt;
+  logic                        abort_now;
+  logic                        abort_park;
+  logic                        abort_go;
+  step_t                       abort_step;
+  logic                        frame_done;
+  logic                        waits_on_flush;
+  logic      [ ECHO_CNT_W-1:0] pix_echo_count;
+  logic      [  SUM_PTR_W-1:0] sum_ptr_next;
+  logic      [  CTR_PTR_W-1:0] ctr_ptr_next;
+  geom_t                       geom;
+  geom_t                       flush_geom;
+
+  // Flush decode
+  logic                        flush_reads_left;
+  logic                        flush_rush;
+  logic                        flush_raise;
+  logic                        flush_read_gnt;
+  logic                        flush_close;
+  logic                        sweep_last_col;
+  logic      [     PACE_W-1:0] pace_sum;
+  logic      [       PACE_W:0] pace_over;
+  logic                        pace_tick;
+  logic      [LINE_TIME_W-1:0] line_time_floor;
+
+  // Queue traffic
+  logic                        alloc;
+  step_t                       alloc_step;
+  summary_t                    alloc_summary;
+  logic                        step_valid;
+  logic                        step_pop;
+  logic                        close_valid;
+  logic                        close_parity;
+
+  assign geom = bank_i[parity_q].geom;
+  assign flush_geom = bank_i[flush_parity_q].geom;
+  assign queue_room = (32'(count_q) < STEP_DEPTH);
+  assign pix_echo_count = valid_echoes(pix_echoes_i);
+  assign sum_ptr_next = sum_ptr_q + 1'b1;
+  assign ctr_ptr_next = ctr_next(ctr_ptr_q, CTR_PTR_W'(1));
+
+  // Pixel side
+
+  assign abort_pending = pix_valid_i && pix_hdr_i.abort_valid && !abort_done_q;
+  assign pixel_pending = pix_valid_i && pix_hdr_i.pixel_valid && !abort_pending;
+  assign center_row = (32'(pix_hdr_i.row) >= R);
+
+  // A new row k below R may overwrite column c only after flush sweep k read it.
+  assign swept = !flush_q || (32'(sweep_q) > 32'(pix_hdr_i.row)) ||
+                 ((32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q > pix_hdr_i.col));
+
+  always_comb begin
+    if (pix_hdr_i.frame_start) begin
+      pixel_go = swept && !busy_q[!parity_q];
+    end else if (center_row) begin
+      pixel_go = !flush_q && !late_q && (read_done_q || queue_room);
+    end else begin
+      pixel_go = swept;
+    end
+  end
+
+  assign pix_req = pixel_pending && pixel_go && !flush_req_q;
+  assign pix_read = center_row && !read_done_q;
+  assign pix_read_gnt = pix_req && pix_read && ls_gnt_i;
+  assign pix_write_gnt = pix_req && !pix_read && ls_gnt_i;
+  // An abort that meets a flush can only be of a frame below row R, which owns
+  // no step. We park its marker and queue it behind the flush's own, so the
+  // next frame can stream in behind the sweeps meanwhile.
+  assign abort_now = abort_pending && !flush_q && !late_q && queue_room;
+  assign abort_park = abort_pending && flush_q && !late_q;
+  assign abort_go = abort_now || abort_park;
+  assign late_alloc = late_q && !flush_q && queue_room;
+  assign frame_done = pix_write_gnt && pix_hdr_i.frame_end;
+
+  assign waits_on_flush = flush_q && (abort_pending || (pixel_pending && (center_row || !swept)));
+
+  assign pix_ready_o = pix_write_gnt || (abort_go && !pix_hdr_i.pixel_valid);
+  assign bank_load_o = pix_write_gnt && pix_hdr_i.frame_start;
+  assign bank_load_parity_o = !parity_q;
+
+  // Entry progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_done_q <= 1'b0;
+      read_done_q  <= 1'b0;
+    end else if (pix_ready_o) begin
+      abort_done_q <= 1'b0;
+      read_done_q  <= 1'b0;
+    end else begin
+      if (abort_go) abort_done_q <= 1'b1;
+      if (pix_read_gnt) read_done_q <= 1'b1;
+    end
+  end
+
+  // Frame, parity and ring pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_q        <= 1'b0;
+      in_frame_q      <= 1'b0;
+      row_r_seen_q    <= 1'b0;
+      sum_ptr_q       <= '0;
+      ctr_ptr_q       <= '0;
+      start_parity_q  <= 1'b0;
+      start_sum_ptr_q <= '0;
+      start_ctr_ptr_q <= '0;
+    end else if (abort_go) begin
+      in_frame_q <= 1'b0;
+      // Aborted before any job: hand parity and slots back to the next frame.
+      if (in_frame_q && !row_r_seen_q) begin
+        parity_q  <= start_parity_q;
+        sum_ptr_q <= start_sum_ptr_q;
+        ctr_ptr_q <= start_ctr_ptr_q;
+      end
+    end else if (pix_write_gnt) begin
+      if (pix_hdr_i.frame_start) begin
+        parity_q        <= !parity_q;
+        in_frame_q      <= 1'b1;
+        row_r_seen_q    <= 1'b0;
+        start_parity_q  <= parity_q;
+        start_sum_ptr_q <= sum_ptr_q;
+        start_ctr_ptr_q <= ctr_ptr_q;
+      end
+      if (center_row) row_r_seen_q <= 1'b1;
+      if (pix_hdr_i.line_end) begin
+        sum_ptr_q <= sum_ptr_next;
+        ctr_ptr_q <= ctr_ptr_next;
+      end
+      if (pix_hdr_i.frame_end) in_frame_q <= 1'b0;
+    end
+  end
+
+  // Frame statistics
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echoes_in_q  <= '0;
+      sat_pixels_q <= '0;
+    end else if (pix_write_gnt) begin
+      if (pix_hdr_i.frame_start) begin
+        echoes_in_q  <= STAT_W'(pix_echo_count);
+        sat_pixels_q <= STAT_W'(pix_hdr_i.summary.present);
+      end else begin
+        echoes_in_q  <= echoes_in_q + STAT_W'(pix_echo_count);
+        sat_pixels_q <= sat_pixels_q + STAT_W'(pix_hdr_i.summary.present);
+      end
+    end
+  end
+
+  // Line time, from the first to the last pixel of a line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_time_q <= '0;
+    end else if (pix_write_gnt && (pix_hdr_i.col == '0)) begin
+      line_time_q <= '0;
+    end else if (line_time_q != '1) begin
+      line_time_q <= line_time_q + 1'b1;
+    end
+  end
+
+  // Banks in use. A parity stays busy from the first job-bearing row of its
+  // frame until that frame's token has left the scorer, or until the frame
+  // closes without work.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        if (pix_write_gnt && center_row && (parity_q == p[0])) begin
+          busy_q[p] <= 1'b1;
+        end else if ((eof_done_i && eof_done_work_i && (eof_done_parity_i == p[0])) ||
+                     (close_valid && (close_parity == p[0]))) begin
+          busy_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Flush sweeps
+
+  assign flush_reads_left = flush_q && (32'(sweep_q) < R);
+  assign sweep_last_col = (32'(sweep_col_q) == 32'(flush_geom.cols) - 1);
+
+  // Once the next frame has started, its row R needs the whole flush anyway, so
+  // we stop pacing. A narrower next frame would otherwise overflow the pixel
+  // FIFO while the wider sweeps crawl along at the old line rate.
+  assign flush_rush = waits_on_flush || in_frame_q;
+  assign flush_raise = !flush_req_q && flush_reads_left && queue_room && !pix_req &&
+                       (credit_q || flush_rush);
+  assign flush_read_gnt = flush_req_q && ls_gnt_i;
+  assign flush_close = flush_q && !flush_reads_left && queue_room;
+
+  // Pacing: COLS credits per measured line time
+  assign pace_sum = pace_q + PACE_W'(flush_geom.cols);
+  assign pace_over = {1'b0, pace_sum} - {2'b0, pace_line_q};
+  assign pace_tick = !pace_over[PACE_W];
+
+  // A line never counts shorter than its width, so one credit a cycle at most
+  assign line_time_floor = (line_time_q > LINE_TIME_W'(geom.cols)) ? line_time_q :
+                                                                     LINE_TIME_W'(geom.cols);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q         <= 1'b0;
+      flush_parity_q  <= 1'b0;
+      flush_sum_ptr_q <= '0;
+      flush_ctr_ptr_q <= '0;
+      sweep_q         <= '0;
+      sweep_col_q     <= '0;
+      flush_req_q     <= 1'b0;
+      credit_q        <= 1'b0;
+      pace_q          <= '0;
+      pace_line_q     <= '0;
+      flush_echoes_q  <= '0;
+      flush_sat_q     <= '0;
+    end else if (frame_done) begin
+      flush_q <= 1'b1;
+      flush_parity_q <= parity_q;
+      flush_sum_ptr_q <= sum_ptr_next;
+      flush_ctr_ptr_q <= ctr_ptr_next;
+      sweep_q <= '0;
+      sweep_col_q <= '0;
+      credit_q <= 1'b1;
+      pace_q <= '0;
+      pace_line_q <= line_time_floor;
+      flush_echoes_q <= echoes_in_q + STAT_W'(pix_echo_count);
+      flush_sat_q <= sat_pixels_q + STAT_W'(pix_hdr_i.summary.present);
+    end else if (flush_q) begin
+      if (flush_raise) begin
+        flush_req_q <= 1'b1;
+      end else if (flush_read_gnt) begin
+        flush_req_q <= 1'b0;
+      end
+
+      if (pace_tick) begin
+        pace_q   <= pace_over[PACE_W-1:0];
+        credit_q <= 1'b1;
+      end else begin
+        pace_q <= pace_sum;
+        if (flush_raise) credit_q <= 1'b0;
+      end
+
+      if (flush_read_gnt) begin
+        if (sweep_last_col) begin
+          sweep_q     <= sweep_q + 1'b1;
+          sweep_col_q <= '0;
+        end else begin
+          sweep_col_q <= sweep_col_q + 1'b1;
+        end
+      end
+
+      if (flush_close) flush_q <= 1'b0;
+    end
+  end
+
+  // Abort markers
+  always_comb begin
+    abort_step            = '0;
+    abort_step.kind       = STEP_ABORT;
+    abort_step.parity     = in_frame_q ? parity_q : !parity_q;
+    abort_step.cause      = pix_hdr_i.abort_cause;
+    abort_step.row_r_seen = in_frame_q && row_r_seen_q;
+    abort_step.echoes_in  = in_frame_q ? echoes_in_q : '0;
+    abort_step.sat_pixels = in_frame_q ? sat_pixels_q : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else if (abort_park) begin
+      late_q <= 1'b1;
+    end else if (late_alloc) begin
+      late_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (abort_park) late_step_q <= abort_step;
+  end
+
+  // Line store port
+
+  always_comb begin
+    line_word_t word;
+    word = '0;
+    for (int unsigned s = 0; s < SUM_SLOTS; s++) word.summaries[s] = pix_hdr_i.summary;
+    for (int unsigned s = 0; s < CTR_SLOTS; s++) word.centers[s] = pix_echoes_i;
+    ls_wdata_o = word;
+
+    word = '0;
+    word.summaries[sum_ptr_q] = '1;
+    word.centers[ctr_ptr_q] = '1;
+    ls_wmask_o = word;
+  end
+
+  assign ls_req_o  = pix_req || flush_req_q;
+  assign ls_we_o   = pix_req && !pix_read;
+  assign ls_addr_o = flush_req_q ? sweep_col_q : pix_hdr_i.col;
+
+  // Step queue: entries are taken in issue order, and read data fills them later
+
+  always_comb begin
+    alloc         = 1'b0;
+    alloc_step    = '0;
+    alloc_summary = '0;
+    tag_d         = '0;
+
+    if (pix_read_gnt) begin
+      alloc               = 1'b1;
+      alloc_step.kind     = STEP_COLUMN;
+      alloc_step.line_end = pix_hdr_i.line_end;
+      alloc_step.parity   = parity_q;
+      alloc_step.row      = pix_hdr_i.row - ROW_W'(R);
+      alloc_step.col      = pix_hdr_i.col - COL_W'(R);
+      alloc_summary       = pix_hdr_i.summary;
+      tag_d.sum_base      = sum_ptr_q;
+      tag_d.ctr_slot      = ctr_ptr_q;
+      for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
+        tag_d.rows_in[i] = (32'(pix_hdr_i.row) + i >= SUM_SLOTS);
+      end
+    end else if (flush_read_gnt) begin
+      alloc               = 1'b1;
+      alloc_step.kind     = STEP_COLUMN;
+      alloc_step.line_end = sweep_last_col;
+      alloc_step.parity   = flush_parity_q;
+      alloc_step.row      = ROW_W'(flush_geom.rows + COUNT_W'(sweep_q) - COUNT_W'(R));
+      alloc_step.col      = sweep_col_q - COL_W'(R);
+      tag_d.sum_base      = flush_sum_ptr_q + SUM_PTR_W'(sweep_q);
+      tag_d.ctr_slot      = ctr_next(flush_ctr_ptr_q, CTR_PTR_W'(sweep_q));
+      for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
+        tag_d.rows_in[i] = (i + 32'(sweep_q) < SUM_SLOTS);
+      end
+    end else if (abort_now) begin
+      alloc      = 1'b1;
+      alloc_step = abort_step;
+    end else if (flush_close) begin
+      alloc                 = 1'b1;
+      alloc_step.kind       = STEP_EOF;
+      alloc_step.parity     = flush_parity_q;
+      alloc_step.cause      = CAUSE_NONE;
+      alloc_step.row_r_seen = 1'b1;
+      alloc_step.echoes_in  = flush_echoes_q;
+      alloc_step.sat_pixels = flush_sat_q;
+    end else if (late_alloc) begin
+      alloc      = 1'b1;
+      alloc_step = late_step_q;
+    end
+    tag_d.index = tail_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      count_q     <= '0;
+      filled_q    <= '0;
+      tag_q       <= '0;
+      tag_valid_q <= '0;
+    end else begin
+      if (alloc) begin
+        tail_q           <= tail_q + 1'b1;
+        filled_q[tail_q] <= (alloc_step.kind != STEP_COLUMN);
+      end
+      if (ls_rvalid_i) begin
+        filled_q[tag_q[1].index] <= 1'b1;
+      end
+      if (step_pop) begin
+        head_q           <= head_q + 1'b1;
+        filled_q[head_q] <= 1'b0;
+      end
+      count_q     <= count_q + COUNT_Q_W'(alloc) - COUNT_Q_W'(step_pop);
+
+      tag_valid_q <= {tag_valid_q[0], alloc && (pix_read_gnt || flush_read_gnt)};
+      tag_q       <= {tag_q[0], tag_d};
+    end
+  end
+
+  // Queue payload, not reset
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      step_q[tail_q]           <= alloc_step;
+      column_q[tail_q][SPAN-1] <= alloc_summary;
+    end
+    if (ls_rvalid_i) begin
+      line_word_t word;
+      word = ls_rdata_i;
+      for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
+        column_q[tag_q[1].index][i] <= tag_q[1].rows_in[i] ?
+            word.summaries[SUM_PTR_W'(tag_q[1].sum_base + SUM_PTR_W'(i))] : '0;
+      end
+      centers_q[tag_q[1].index] <= word.centers[tag_q[1].ctr_slot];
+    end
+  end
+
+  assign step_valid = (count_q != '0) && filled_q[head_q];
+
+  // Window and jobs
+
+  bsu_window_regs #(
+      .HEAD         (HEAD),
+      .ECHOES       (ECHOES),
+      .KERNEL_RADIUS(KERNEL_RADIUS)
+  ) u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .step_valid_i   (step_valid),
+      .step_pop_o     (step_pop),
+      .step_column_i  (step_q[head_q].kind == STEP_COLUMN),
+      .step_abort_i   (step_q[head_q].kind == STEP_ABORT),
+      .step_line_end_i(step_q[head_q].line_end),
+      .step_parity_i  (step_q[head_q].parity),
+      .step_row_i     (step_q[head_q].row),
+      .step_col_i     (step_q[head_q].col),
+      .step_cause_i   (step_q[head_q].cause),
+      .step_row_r_i   (step_q[head_q].row_r_seen),
+      .step_echoes_i  (step_q[head_q].echoes_in),
+      .step_sat_i     (step_q[head_q].sat_pixels),
+      .step_summary_i (column_q[head_q]),
+      .step_centers_i (centers_q[head_q]),
+      .close_valid_o  (close_valid),
+      .close_parity_o (close_parity),
+      .final_valid_o  (final_valid_o),
+      .final_ready_i  (final_ready_i),
+      .final_job_o    (final_job_o),
+      .final_lanes_o  (final_lanes_o),
+      .final_echoes_o (final_echoes_o),
+      .early_valid_o  (early_valid_o),
+      .early_ready_i  (early_ready_i),
+      .early_job_o    (early_job_o),
+      .early_lanes_o  (early_lanes_o),
+      .early_echoes_o (early_echoes_o),
+      .eof_valid_o    (eof_valid_o),
+      .eof_ready_i    (eof_ready_i),
+      .eof_o          (eof_o)
+  );
+
+  // Checks
+
+`ifndef BSU_ASSERTIONS_OFF
+  logic [$bits(pix_hdr_i)+$bits(pix_echoes_i)-1:0] pix_entry;
+  logic                                            pixel_in_geom;
+  logic [                                 COL_W:0] port_access;
+
+  assign pix_entry = {pix_hdr_i, pix_echoes_i};
+  assign pixel_in_geom = (32'(pix_hdr_i.col) < 32'(geom.cols)) &&
+                         (32'(pix_hdr_i.col) < MAX_COLS) &&
+                         (32'(pix_hdr_i.row) < 32'(geom.rows));
+  assign port_access = {ls_we_o, ls_addr_o};
+`endif
+
+  // Pixel FIFO side
+  `BSU_ASSERT(a_pix_hold, (pix_valid_i && !pix_ready_o) |=> (pix_valid_i && $stable(pix_entry)),
+              clk_i, rst_ni)
+  `BSU_ASSERT(a_pix_entry, pix_valid_i |-> (pix_hdr_i.abort_valid || pix_hdr_i.pixel_valid), clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_start_out_of_frame, (pixel_pending && pix_hdr_i.frame_start) |-> !in_frame_q,
+              clk_i, rst_ni)
+  `BSU_ASSERT(a_pixel_in_frame, (pixel_pending && !pix_hdr_i.frame_start) |-> in_frame_q, clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_pixel_in_geom, (pixel_pending && in_frame_q) |-> pixel_in_geom, clk_i, rst_ni)
+
+  // Line store side
+  `BSU_ASSERT(a_req_hold, (ls_req_o && !ls_gnt_i) |=> (ls_req_o && $stable(port_access)), clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_write_in_line,
+              (pix_req && ls_we_o && !pix_hdr_i.frame_start) |-> (32'(ls_addr_o) < 32'(geom.cols)),
+              clk_i, rst_ni)
+  `BSU_ASSERT(a_sweep_in_line, flush_req_q |-> (32'(sweep_col_q) < 32'(flush_geom.cols)), clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_ring_range, (32'(sum_ptr_q) < SUM_SLOTS) && (32'(ctr_ptr_q) < CTR_SLOTS), clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_read_return, ls_rvalid_i == tag_valid_q[1], clk_i, rst_ni)
+
+  // Step queue
+  `BSU_ASSERT(a_one_alloc, $onehot0({pix_read_gnt, flush_read_gnt, abort_now, flush_close,
+                                     late_alloc}), clk_i, rst_ni)
+  `BSU_ASSERT(a_queue_alloc, alloc |-> queue_room, clk_i, rst_ni)
+  `BSU_ASSERT(a_queue_pop, step_pop |-> step_valid, clk_i, rst_ni)
+
+  // Frames
+  `BSU_ASSERT(a_one_flush, frame_done |-> !flush_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_bank_free, bank_load_o |-> !busy_q[bank_load_parity_o], clk_i, rst_ni)
+  `BSU_ASSERT(a_done_busy, (eof_done_i && eof_done_work_i) |-> busy_q[eof_done_parity_i], clk_i,
+              rst_ni)
+
+  // Cases worth seeing
+  `BSU_COVER(c_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
+  `BSU_COVER(c_abort_parked, abort_park, clk_i, rst_ni)
+  `BSU_COVER(c_abort_waits_park, abort_pending && late_q, clk_i, rst_ni)
+  `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
+  `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
+  `BSU_COVER(c_bank_wait, pixel_pending && pix_hdr_i.frame_start && busy_q[!parity_q], clk_i,
+             rst_ni)
+  `BSU_COVER(c_rushed_step, flush_raise && !credit_q, clk_i, rst_ni)
+
+`ifndef BSU_ASSERTIONS_OFF
+  // Slot reuse against flush progress, counted apart from the sweep counters.
+  // Summary slot k past the flush base holds a row that sweeps 0..k still read,
+  // and center slot k a row that sweep k reads. Columns past the flushed
+  // frame's width are never read, so a wider next frame may write them at once.
+  int unsigned flush_reads;
+  int unsigned sum_need;
+  int unsigned ctr_need;
+  logic        slot_in_sweep;
+  logic        slot_swept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_reads <= 0;
+    else if (frame_done) flush_reads <= 0;
+    else if (flush_read_gnt) flush_reads <= flush_reads + 1;
+  end
+
+  always_comb begin
+    int unsigned sum_offset;
+    int unsigned ctr_offset;
+    sum_offset = 32'(SUM_PTR_W'(sum_ptr_q - flush_sum_ptr_q));
+    ctr_offset = (CTR_SLOTS == 1) ? 0 : 32'(CTR_PTR_W'(ctr_ptr_q - flush_ctr_ptr_q));
+    if (sum_offset > R - 1) sum_offset = R - 1;
+    sum_need = sum_offset * 32'(flush_geom.cols) + 32'(pix_hdr_i.col);
+    ctr_need = ctr_offset * 32'(flush_geom.cols) + 32'(pix_hdr_i.col);
+  end
+
+  assign slot_in_sweep = flush_q && (32'(pix_hdr_i.col) < 32'(flush_geom.cols));
+  assign slot_swept = (flush_reads > sum_need) && (flush_reads > ctr_need);
+
+  `BSU_ASSERT(a_slot_swept, (pix_write_gnt && slot_in_sweep) |-> slot_swept, clk_i, rst_ni)
+
+  // Frame parities in order, from frame start to the window's close of that frame
+  logic [7:0] frame_parity;
+  logic [2:0] frame_head;
+  logic [2:0] frame_tail;
+  logic [3:0] frame_count;
+  logic       frame_open;
+  logic       frame_open_parity;
+  logic       frame_shut;
+  logic       parity_ok;
+
+  // An abort of a frame whose first pixel never arrived opens and shuts it at once.
+  assign frame_open = bank_load_o || (abort_go && !in_frame_q);
+  assign frame_open_parity = bank_load_o ? bank_load_parity_o : !parity_q;
+  assign frame_shut = step_pop && (step_q[head_q].kind != STEP_COLUMN);
+  assign parity_ok = (frame_count != '0) && (final_job_o.parity == frame_parity[frame_head]) &&
+                     (early_job_o.parity == frame_parity[frame_head]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_parity <= '0;
+      frame_head   <= '0;
+      frame_tail   <= '0;
+      frame_count  <= '0;
+    end else begin
+      if (frame_open) begin
+        frame_parity[frame_tail] <= frame_open_parity;
+        frame_tail <= frame_tail + 1'b1;
+      end
+      if (frame_shut) frame_head <= frame_head + 1'b1;
+      frame_count <= frame_count + 4'(frame_open) - 4'(frame_shut);
+    end
+  end
+
+  `BSU_ASSERT(a_job_parity, (final_valid_o || early_valid_o) |-> parity_ok, clk_i, rst_ni)
+`endif
+
+endmodule
