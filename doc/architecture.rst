@@ -1,0 +1,128 @@
+Batiscan-BSU architecture
+=========================
+
+The block sits between the histogram peak extractors of up to four lidar heads
+and the point-cloud DMA. Each head streams echoes in raster order. We keep a few
+lines of each head in SRAM, slide a (2R+1) x (2R+1) window over them, and for
+every echo of the center pixel add up the flare that its saturated neighbors
+predict. An echo that the flare explains is flagged or removed. One scoring
+engine and one output buffer are shared by all heads, and nothing that one head
+does can stall or corrupt another.
+
+::
+
+   head h (x NUM_HEADS)                                                shared
+   s_axis[h] -> ingress -> classifier -> pixel FIFO -> window former <-> line store (TDM)
+                                                            |
+                                                            v  final, early, end of frame
+                          scheduler (finals first, WRR) -> scorer (8 lanes) -> egress -> m_axis
+   APB -> register file (shadow, arm, committed set, two frame banks, statistics) -> irq_o
+
+Everything runs on one 96 MHz clock. Reset is asynchronous on assertion and
+released through a two-flop synchronizer.
+
+Per-head front end
+------------------
+
+**Ingress** registers each beat and follows the frame against the head's
+committed geometry: pixel, column, row and echo index. It never back-pressures
+the head. When the framing breaks, it tells the classifier to abort the frame
+and drops beats until the next frame start. The frame-start beat also carries
+the configuration commit (below).
+
+**Classifier** registers the beat once more, so the frame-start beat is the
+first one to see a newly committed threshold or intensity table. An echo is
+saturated when its pile-up flag is set or when both amplitude and width reach
+their thresholds. The strongest saturated echo of the pixel becomes the pixel's
+28-bit aggressor summary. The pixel (summary, echoes, position, frame flags) goes
+into an eight-entry flop FIFO. An abort goes into the same FIFO as a marker, so
+the former sees it exactly behind the last good pixel.
+
+**Line store** is one single-port SRAM shared by all heads. Head h owns words
+``h x MAX_COLS`` onwards. A wheel gives each head one cycle in NUM_HEADS, used
+for one read or one masked write, so no head's traffic delays another's. Read
+data is registered straight out of the macro, because its clock-to-output takes
+most of the cycle at the slow corner. A column word holds 2R aggressor summaries
+and R rows of center echoes.
+
+**Window former** reads column c for an incoming pixel (r, c), writes the new
+summary and echoes back into the slots that two ring pointers give for row r,
+and shifts the column into the window register. The rings advance at every line
+end and are never reset at a frame start. That detail matters for frames whose
+row count is not a multiple of 2R: the next frame's first rows then always land
+in the slots that the previous frame's flush reads first.
+
+Positions outside the frame carry no aggressor. We never replicate border
+pixels, because a border aggressor would then be counted twice.
+
+At each line end R empty columns are shifted in to finish the row. At a frame
+end R flush sweeps read the last rows back without new input. They are paced to
+the speed at which the frame's last line arrived, so a quiet head does not dump
+two rows of records into the egress at once. A write of the next frame's row k
+waits until sweep k has read that column.
+
+Work items and the engine
+-------------------------
+
+With R = 2 a center needs 24 kernel positions, which the eight lanes cover in
+three cycles per echo. Only the newest column of the window is missing until
+the last pixel arrives, so we score 16 positions one column step early and keep
+the 33-bit partial sum per head and echo. After the window completes only one
+cycle per echo remains (the final phase). The sum is exact, so the split is
+bit-identical to scoring all 24 at once. With R = 1 a center is scored whole in
+one cycle per echo.
+
+**Scheduler** issues one phase of one echo per cycle. Finals have strict
+priority and go round-robin over heads, so a final waits at most
+``(NUM_HEADS - 1) x ECHOES`` cycles. Early phases fill the other cycles,
+weighted round-robin by ``SCHED_WEIGHT`` in units of one center. A head's
+final always goes before its own early work, because the early work belongs to
+the next center and would overwrite the partial sums.
+
+**Scorer** is a pipeline: range difference, gate and w index; c x I with the w
+lookup alongside; x w; the eight-way add with the partial sum; F x M; and the
+ghost test with confidence and mode. Each multiply has a stage of its own. The
+scorer ends every pixel with a pixel-end item carrying its record count, zero
+included.
+
+End-of-frame tokens follow each head's work through the scheduler, scorer and
+egress. They cost no engine cycle and carry the frame's statistics, which each
+unit fills in as the token passes.
+
+Egress
+------
+
+Records wait in a staging FIFO until their pixel is complete. Admission then
+compares the pixel's records with the head's room: free slots in its tail page,
+plus a new page while the head is inside its 32-page reserve or its share of the
+pool. When the pixel does not fit, its ghosts are dropped first, then the whole
+pixel. Another head's records are never touched, and every drop is counted.
+
+The buffer holds 2048 records as 256 pages of 8 in two 1024 x 64 macros, with
+records alternating between the macros so a write and a read can proceed in the
+same cycle. A page-link table chains each head's pages. Deficit round-robin
+chooses the head for the next pixel, and a pixel's records leave without another
+head's records in between.
+
+Configuration
+-------------
+
+Software writes a head's shadow registers and then sets its arm bit. At the
+head's next frame start the shadow is copied whole into the committed set. The
+classifier takes its fields from the committed set as the frame-start beat
+passes it. When the former pops the frame-start pixel, it copies the committed
+set into the frame bank of that frame's parity, after waiting for the last frame
+that worked with that bank to leave the scorer. Everything downstream reads the
+bank named by the parity that travels with each job, so a pixel is never
+processed with values from two commits. A frame aborted before its row R issued
+no work and gives its bank back, so an early truncation never costs a frame.
+
+Errors
+------
+
+An abort never cancels work already in flight. The former scores every center
+whose window was complete when the error came, then discards the rest of the
+frame and counts their echoes. Because the abort reaches the former through the
+pixel FIFO, this outcome depends only on the data, never on how busy the other
+heads were. A frame is complete at its last line end, so a stray beat after it
+is only counted.
