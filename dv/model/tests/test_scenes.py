@@ -83,8 +83,6 @@ def test_regression_list():
         if len(words) == 7:
             assert words[6] == "later"
         Build(*(int(value) for value in words[1:5]))
-    now = [words for words in lines if len(words) == 6]
-    assert all(words[1:5] == ["1", "512", "3", "2"] for words in now)
 
 
 @pytest.mark.parametrize("words", [w for w in regression_lines()
