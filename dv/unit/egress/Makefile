@@ -13,7 +13,8 @@ test: $(BUILD_DIR)/test.pass
 
 $(BUILD_DIR)/test.pass: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj
-	verilator --binary --timing --assert -j 2 -I$(ROOT)/rtl --top-module tb_egress \
+	mkdir -p $(BUILD_DIR)
+	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_egress \
 		--Mdir $(BUILD_DIR)/obj -o tb $(SOURCES)
 	$(BUILD_DIR)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +egress_seed=$(SEED) \
 		| tee $(BUILD_DIR)/test.log

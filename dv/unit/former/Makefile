@@ -23,7 +23,8 @@ sim: $(addprefix $(BUILD_DIR)/sim_,$(BUILDS))
 $(BUILD_DIR)/test_%: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj_$*
 	mkdir -p $(BUILD_DIR)
-	verilator --binary --timing --assert -j 2 -I$(ROOT)/rtl --top-module tb_former \
+	mkdir -p $(BUILD_DIR)
+	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_former \
 		$(addprefix -G,$(PARAMS_$*)) -GSEED=$(SEED) --Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES)
 	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) | tee $@.log
 	grep -q '^TEST PASSED' $@.log

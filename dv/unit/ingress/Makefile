@@ -17,7 +17,8 @@ sim: $(addprefix $(BUILD_DIR)/sim_,$(ECHO_COUNTS))
 $(BUILD_DIR)/test_%: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj_$*
 	mkdir -p $(BUILD_DIR)
-	verilator --binary --timing --assert -j 2 -I$(ROOT)/rtl --top-module tb_ingress \
+	mkdir -p $(BUILD_DIR)
+	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_ingress \
 		-GECHOES=$* -GSEED=$(SEED) --Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES)
 	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) | tee $@.log
 	grep -q '^TEST PASSED' $@.log

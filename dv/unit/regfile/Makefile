@@ -17,7 +17,7 @@ params = -GNUM_HEADS=$(word 1,$(1)) -GMAX_COLS=$(word 2,$(1)) -GECHOES=$(word 3,
 # The testbench preloads the 32-bit counters by hierarchical assignment, which
 # Verilator reports as a second driver, and compares narrow fields with integer
 # constants.
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps \
+VERILATOR_FLAGS := --binary --timing --assert -j 2 -CFLAGS -O0 --timescale 1ns/1ps \
 	-Wno-MULTIDRIVEN -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
 	-I$(ROOT)/rtl -CFLAGS -I$(ROOT)/sw --top-module tb_bsu_regfile
 
@@ -27,6 +27,7 @@ test: $(addprefix $(BUILD_DIR)/run_,$(CONFIGS))
 
 $(BUILD_DIR)/run_%: $(SOURCES) $(DPI) $(ROOT)/sw/bsu_regs.h
 	rm -rf $(BUILD_DIR)/obj_$*
+	mkdir -p $(BUILD_DIR)
 	verilator $(VERILATOR_FLAGS) $(call params,$(subst _, ,$*)) --Mdir $(BUILD_DIR)/obj_$* \
 		-o tb $(SOURCES) $(DPI)
 	$(BUILD_DIR)/obj_$*/tb +verilator+seed+$(SEED) | tee $@.log
