@@ -1,5 +1,6 @@
 """Replays a scene's stimulus through the model and fills in what to expect."""
 
+from .build import EGRESS_PAGES, PAGE_RECORDS
 from .fields import FRAME_START, LINE_END, PIXEL_END
 from .ingress import HeadIngress
 from .regs import (BEATS, CTRL, DROP_TOTAL, FRAME_STARTS,
@@ -73,7 +74,10 @@ def sink_delay(sink, records):
     if words[0] == "stall":
         return int(words[2]) - int(words[1]) + records
     if words[0] == "random":
-        return records * 100 // max(1, int(words[1]))
+        # No more than a full buffer can wait once the last pixel is
+        # admitted, because admission drops what does not fit.
+        waiting = min(records, EGRESS_PAGES * PAGE_RECORDS)
+        return waiting * 100 // max(1, int(words[1]))
     return 0
 
 
@@ -156,9 +160,12 @@ class EpochRun:
         where = self.regs.decode(access.addr)
         if self.scene.drops and where is not None:
             head, offset = where
-            if offset in DROP_DEPENDENT or (
+            dropping = [h for h in range(self.build.num_heads)
+                        if h not in self.scene.lossless_heads]
+            drop_bits = sum(1 << (8 + h) for h in dropping)
+            if (offset in DROP_DEPENDENT and head in dropping) or (
                     head is None and offset == IRQ_STATUS
-                    and access.mask & 0xF00):
+                    and access.mask & drop_bits):
                 raise SceneError("read of a drop count in a scene with drops")
         data, err = self.regs.read(access.addr)
         self._set_err(access, err)

@@ -4,6 +4,7 @@ import os
 from dataclasses import dataclass, field
 
 from .build import Build
+from .regs import DROP_TOTAL, head_address
 
 
 class SceneError(Exception):
@@ -62,6 +63,9 @@ class Scene:
     epochs: list
     sink: str = "always"
     drops: bool = False
+    # Heads that must lose nothing although the scene allows drops. Their
+    # drop counters are read back, which the testbench compares with zero.
+    lossless_heads: tuple = ()
     latency: bool = False
     reset: tuple = None
     watchdog: int = 0
@@ -184,6 +188,16 @@ def read_scene(folder):
             scene.latency = row[1] == "1"
         elif row[0] == "reset":
             scene.reset = (int(row[1]), int(row[2]))
+
+    # A drop scene that reads a head's DROP_TOTAL expects that head to lose
+    # nothing, so the model may answer the read.
+    if scene.drops:
+        drop_totals = {head_address(head, DROP_TOTAL): head
+                       for head in range(build.num_heads)}
+        scene.lossless_heads = tuple(sorted(
+            {drop_totals[access.addr] for epoch in epochs
+             for access in epoch.apb
+             if access.kind == "R" and access.addr in drop_totals}))
 
     scene.records = []
     scene.stats = []

@@ -17,8 +17,11 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..",
 REGRESSION = os.path.join(ROOT, "dv", "tests", "regression.txt")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 DEFAULT = Build(1, 512, 3, 2)
+FULL_SIZE = ("full_rate", "isolation", "latency_in_phase")
+OTHER_BUILDS = ("two_heads", "latency_slow_head", "multi_rate", "stall_frame",
+                "r1_mixed", "r1_mixed_half")
 SMALL_SCENES = [name for name in SCENES
-                if name not in ("full_rate", "two_heads")]
+                if name not in FULL_SIZE + OTHER_BUILDS]
 
 
 def regression_lines():
@@ -83,10 +86,11 @@ def test_regression_list():
         if len(words) == 7:
             assert words[6] == "later"
         Build(*(int(value) for value in words[1:5]))
+    assert {words[0] for words in lines} == set(SCENES)
 
 
 @pytest.mark.parametrize("words", [w for w in regression_lines()
-                                   if w[0] != "full_rate"],
+                                   if w[0] not in FULL_SIZE],
                          ids=lambda words: "_".join(words[:6]))
 def test_regression_scene_generates(words, tmp_path):
     args = ["gen", words[0], str(tmp_path), "--heads", words[1],

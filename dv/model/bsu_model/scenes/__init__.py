@@ -2,7 +2,7 @@
 
 from functools import partial
 
-from . import directed, randomized
+from . import directed, multihead, randomized, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -21,6 +21,17 @@ SCENES = {
     "full_rate": directed.build_full_rate,
     "hand_worked": directed.build_hand_worked,
     "two_heads": directed.build_two_heads,
+    "isolation": multihead.build_isolation,
+    "latency_in_phase": multihead.build_latency_in_phase,
+    "latency_slow_head": multihead.build_latency_slow_head,
+    "multi_rate": multihead.build_multi_rate,
+    "stall_frame": multihead.build_stall_frame,
+    "r1_mixed": multihead.build_r1_mixed,
+    "r1_mixed_half": partial(multihead.build_r1_mixed, sink_percent=50),
+    "review_commit_rewind": review.build_review_commit_rewind,
+    "review_abort_load": review.build_review_abort_load,
+    "review_after_complete": review.build_review_after_complete,
+    "review_zero_amp": review.build_review_zero_amp,
 }
 
 

@@ -28,6 +28,7 @@ class HeadStream:
         self.next_pixel = 0.0
         self.no_frame_start_before = 0
         self.no_beat_before = 0
+        self.interval = None
 
     def add(self, cycle, tdata, tuser):
         if cycle <= self.last:
@@ -49,6 +50,7 @@ class SceneBuilder:
         self.spread = 0
         self.sink = "always"
         self.drops = False
+        self.lossless_heads = ()
         self.latency = False
         self.reset = None
         self.labels = []
@@ -106,11 +108,13 @@ class SceneBuilder:
 
     def hold_frames_until_apb(self, heads=None):
         """Keep the heads' next frame starts clear of the queued writes."""
-        clear = self.apb_end() + GUARD_CYCLES + 1
+        self.hold_frames_until(self.apb_end() + GUARD_CYCLES + 1, heads)
+
+    def hold_frames_until(self, cycle, heads=None):
         for head in range(self.build.num_heads) if heads is None else heads:
             stream = self.streams[head]
             stream.no_frame_start_before = max(stream.no_frame_start_before,
-                                               clear)
+                                               cycle)
 
     def reconfigure(self, head, config, previous, arm=True):
         """Shadow writes and ARM while the head streams.
@@ -135,6 +139,16 @@ class SceneBuilder:
         stream.next_pixel = max(stream.next_pixel, clear)
 
     # Beats
+    def set_interval(self, head, interval):
+        """Pixel interval of one head, where heads run at different rates."""
+        self.streams[head].interval = interval
+
+    def delay_start(self, head, cycles):
+        """Move the head's first frame start this far past the set-up."""
+        stream = self.streams[head]
+        stream.next_pixel = max(stream.next_pixel,
+                                stream.no_frame_start_before) + cycles
+
     def idle(self, head, cycles):
         stream = self.streams[head]
         stream.next_pixel = max(stream.next_pixel, stream.last + 1) + cycles
@@ -147,7 +161,7 @@ class SceneBuilder:
                     stream.no_beat_before)
         if frame_start:
             start = max(start, stream.no_frame_start_before)
-        interval = self.interval
+        interval = stream.interval or self.interval
         cycle = start
         for number, echo in enumerate(echoes):
             flags = tuser if number == len(echoes) - 1 else 0
@@ -219,7 +233,7 @@ class SceneBuilder:
         irq_mask = 0
         for head in self.heads:
             irq_mask |= 1 << head | 1 << (4 + head)
-            if not self.drops:
+            if not self.drops or head in self.lossless_heads:
                 irq_mask |= 1 << (8 + head)
         self.read(regs.IRQ_STATUS, mask=irq_mask)
         for head in self.heads:
@@ -229,7 +243,7 @@ class SceneBuilder:
             self.read(regs.head_address(head, regs.DISCARDED), optional=True)
             for offset in regs.ERRORS:
                 self.read(regs.head_address(head, offset), mask=0xFFFF)
-            if not self.drops:
+            if not self.drops or head in self.lossless_heads:
                 self.read(regs.head_address(head, regs.DROP_TOTAL))
 
     def finish(self):
@@ -239,6 +253,7 @@ class SceneBuilder:
                             self.apb))
         scene = Scene(self.name, self.build, epochs, sink=self.sink,
                       drops=self.drops, latency=self.latency,
+                      lossless_heads=self.lossless_heads,
                       reset=self.reset, labels=self.labels)
         # The final reads need the settle cycle, which needs a model run.
         settle = run_scene(scene)
