@@ -90,7 +90,7 @@ def read_regression(path):
 
 
 def read_known_issues(path):
-    """Names of known failures: a scene, or scene:simulator."""
+    """Names of known failures: scene or scene@build, optionally with :simulator."""
     known = {}
     if not path.exists():
         return known
@@ -218,7 +218,8 @@ def run_sim4(scene, build_dir, limit, trace, rtl_list):
 
 
 def known_reason(known, scene, simulator):
-    for name in (f"{scene.name}:{simulator}", scene.name):
+    build = f"{scene.name}@{scene.build.name}"
+    for name in (f"{build}:{simulator}", build, f"{scene.name}:{simulator}", scene.name):
         if name in known:
             return name
     return None
