@@ -42,42 +42,50 @@ Top-level scenes
      - full geometry, flush of a long line
      - in the suite
    * - two and four heads at full rate, windows completing together (DR-1)
-     - latency target, final wait bound
-     - planned with multi-head operation
+     - latency target, final wait bound (``latency_in_phase``)
+     - in the suite
+   * - heads at different rates and phases
+     - isolation of rates (``multi_rate``)
+     - in the suite
    * - egress stalled for a whole frame, then released
-     - order after a stall, drops equal counters
-     - planned with multi-head operation
+     - order after a stall, drops equal counters (``stall_frame``)
+     - in the suite
    * - isolation: egress at 5 %, head 0 three echoes, head 1 one (SR-1)
-     - head 1 loses nothing, head 0 losses equal its counters
-     - planned with multi-head operation
+     - head 1 loses nothing, head 0 losses equal its counters (``isolation``)
+     - in the suite; fails at four heads, listed as a known issue
    * - R = 1, four heads, mixed echo counts, egress free and throttled (DR-7)
-     - one record per cycle into the egress
-     - planned with multi-head operation
+     - one record per cycle into the egress (``r1_mixed``, ``r1_mixed_half``)
+     - in the suite
    * - frames of 125 to 128 rows back to back (DR-3)
-     - slot rings across frames
-     - planned with multi-head operation
-   * - every error cause mid-frame, during a flush, after a frame start,
-       with another head streaming
-     - abort rule, isolation, counters
-     - planned with the error tests
-   * - truncation at rows 0, 1, 2 and mid-frame (DR-9, SR-3)
-     - bank rewind, deterministic scored set
-     - planned with the error tests
-   * - stray line after a complete frame, enable clear between frames (SR-4)
-     - complete frames stay complete
-     - planned with the error tests
+     - slot rings across frames (``rows_mod``)
+     - in the suite
+   * - every error cause, truncation in rows 0 to 2, disable in mid-frame
+     - abort rule, counters (``errors``)
+     - in the suite
+   * - every error cause during a flush and right after a frame start, with
+       another head streaming
+     - isolation of errors between heads
+     - partly (``two_heads``, ``errors`` at two heads); the full matrix is
+       planned
+   * - truncation while other heads are busy (SR-3)
+     - the scored set does not depend on load (``review_abort_load``)
+     - in the suite
+   * - stray line after a complete frame, enable cleared during a flush (SR-4)
+     - complete frames stay complete (``review_after_complete``)
+     - in the suite
    * - reconfiguration between back-to-back frames (DR-2, DR-6)
-     - commit travels with the frame
-     - planned with the configuration tests
-   * - armed commit, then truncation in row 0, then an unarmed frame (SR-2)
-     - committed set survives the rewind
-     - planned with the configuration tests
+     - commit travels with the frame (``reconfig``)
+     - in the suite
+   * - armed commit, then truncation in row 0, then unarmed frames (SR-2)
+     - committed set survives the rewind (``review_commit_rewind``)
+     - in the suite
    * - shadow write and arm write in the commit cycle (DR-10)
-     - commit atomicity at the top
-     - planned with the configuration tests
+     - commit atomicity
+     - register-file unit test only; scene files cannot place an access in
+       the commit cycle
    * - amplitude zero with and without zero margin (DR-11)
-     - confidence zero cases at the top
-     - planned with the configuration tests
+     - confidence zero cases at the top (``review_zero_amp``)
+     - in the suite
 
 Unit testbenches
 ----------------
