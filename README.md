@@ -57,11 +57,34 @@ multiply driven nets). The vendor tools behind these targets are described in
 
 ## Measured results
 
-Results below were measured by the named make target on the default build
-(NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2) unless stated.
+Each figure names the make target or script that measured it. The default
+build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
-| Result | Target | Measured | Make target |
+| Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit | every scene | see `make test` output | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | RUNS_PASSED runs pass; the known failures are listed below | `make test` |
+| latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 142 cycles | `python3 dv/measure.py` |
+| same, 2 heads x 4 echoes | at most 160 cycles | 145 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 3 echoes | at most 160 cycles | 148 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 4 echoes | at most 160 cycles | 153 cycles | `python3 dv/measure.py` |
+| isolation at 5 % egress, 2 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
+| isolation at 5 % egress, 4 heads: head 1 losses | none | 200 records (known issue) | `make test` (scene `isolation`) |
+| worst setup slack at 96 MHz, slow corner, synthesis layout estimate | at least 0 | +0.44 ns (-1.61 ns with ideal clocks and no repair) | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 106,871 cells (19,896 registers), 3.61 mm2 | `make synth` |
+| formal proofs | every property | PROOFS_PASSED tasks proved | `make formal` |
 
-Known issues are listed in `dv/known_issues.txt`.
+The masking-quality figures (halo and true echoes masked) are not measured on
+the RTL yet, and no layout has been run.
+
+## Known issues
+
+`dv/known_issues.txt` lists every known failing test, missed target and
+feature not yet built, one line each with its reason. The main ones:
+
+- At four heads the isolation case loses records of the quiet head at a frame
+  end, because the flush of the last two rows runs unpaced once the next frame
+  has started.
+- The latency target cannot be met by a head slower than the reference rate,
+  because a center must wait R pixel intervals for its window.
+- Coverage, the masking-quality measurement, the register-header test against
+  the RTL and the layout are not built yet.
