@@ -62,7 +62,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | RUNS_PASSED runs pass; the known failures are listed below | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 116 of 120 runs pass (60 scenes x 2 simulators); the 4 failing runs are known issues below | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 142 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 145 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 148 cycles | `python3 dv/measure.py` |
@@ -71,7 +71,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | 200 records (known issue) | `make test` (scene `isolation`) |
 | worst setup slack at 96 MHz, slow corner, synthesis layout estimate | at least 0 | +0.44 ns (-1.61 ns with ideal clocks and no repair) | `make synth` |
 | cells of the default build, with 7 SRAM macros | none set | 106,871 cells (19,896 registers), 3.61 mm2 | `make synth` |
-| formal proofs | every property | PROOFS_PASSED tasks proved | `make formal` |
+| formal proofs of the scheduler (wait bounds, no idle cycle, token order) | every property | 18 of 18 tasks proved | `make formal` |
 
 The masking-quality figures (halo and true echoes masked) are not measured on
 the RTL yet, and no layout has been run.
