@@ -15,11 +15,11 @@ GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab formal synth clean
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab formal mutants synth clean
 
 all: lint test elab
 
-ci: lint test elab formal
+ci: lint test elab formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -51,6 +51,9 @@ elab:
 
 formal:
 	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal -j $(JOBS)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(SYNTH) $(RTL_F) $(TOP) syn/bsu.sdc $(BUILD)/synth

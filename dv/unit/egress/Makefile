@@ -1,4 +1,6 @@
 # Egress unit test: four builds side by side, in both simulators
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/egress

@@ -1,4 +1,6 @@
 # Engine unit test: scheduler and scorer in several builds
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/engine

@@ -1,4 +1,6 @@
 # Window former and line store unit test over several builds
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/former

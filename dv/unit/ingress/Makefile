@@ -1,4 +1,6 @@
 # Ingress and classifier unit test over several echo counts
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/ingress

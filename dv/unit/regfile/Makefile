@@ -1,4 +1,6 @@
 # Register file unit test
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/regfile

@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Apply every mutant of mutants.tsv to its own copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SKIP = shutil.ignore_patterns(".git", "build", "__pycache__", "*.pyc")
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
+FILE_LIST = "rtl/bsu_rtl.f"
+TOP = "bsu_top"
+ASSERTION = re.compile(r"assertion \w+ failed")
+
+
+@dataclass
+class Mutant:
+    ident: str
+    file: str
+    line: int
+    old: str
+    new: str
+    test: str
+    status: str
+
+
+@dataclass
+class Outcome:
+    verdict: str
+    seconds: float = 0.0
+    detail: str = ""
+    notes: list = field(default_factory=list)
+
+
+def read_table(path):
+    rows = []
+    lines = path.read_text().splitlines()
+    columns = None
+    for text in lines:
+        if not text or text.startswith("#"):
+            continue
+        cells = text.split("\t")
+        if columns is None:
+            columns = cells
+            continue
+        cells += [""] * (len(columns) - len(cells))
+        row = dict(zip(columns, cells))
+        rows.append(
+            Mutant(
+                ident=row["id"],
+                file=row["file"],
+                line=int(row["line"]),
+                old=row["old"],
+                new=row["new"],
+                test=row["test"],
+                status=row["status"].strip(),
+            )
+        )
+    return rows
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    shutil.copytree(ROOT, destination, ignore=SKIP, symlinks=True)
+
+
+def apply(mutant, tree):
+    path = tree / mutant.file
+    lines = path.read_text().splitlines(keepends=True)
+    index = mutant.line - 1
+    notes = []
+    if not (0 <= index < len(lines) and lines[index].strip() == mutant.old):
+        matches = [i for i, text in enumerate(lines) if text.strip() == mutant.old]
+        if len(matches) != 1:
+            return None, ["old text not found once in %s" % mutant.file]
+        index = matches[0]
+        notes.append("line moved to %d" % (index + 1))
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    ending = text[len(text.rstrip("\r\n")) :]
+    lines[index] = indent + mutant.new + ending
+    path.write_text("".join(lines))
+    return index + 1, notes
+
+
+def run_test(command, tree, log, timeout):
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        # Start the test in its own session so that a time-out can take down
+        # the whole process group, simulator included.
+        process = subprocess.Popen(
+            command,
+            shell=True,
+            cwd=tree,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def builds(tree):
+    result = subprocess.run(
+        ["slang", "-q", "-f", FILE_LIST, "--top", TOP],
+        cwd=tree,
+        capture_output=True,
+        text=True,
+    )
+    return result.returncode == 0, (result.stdout + result.stderr).strip()
+
+
+def assertion_failed(log):
+    return ASSERTION.search(Path(log).read_text(errors="replace")) is not None
+
+
+def first_failure(log, tree):
+    pattern = re.compile(r"fail|error|timeout|assert", re.IGNORECASE)
+    for text in Path(log).read_text(errors="replace").splitlines():
+        if pattern.search(text) and not text.startswith(("make", "grep")):
+            return text.replace(str(tree) + "/", "").strip()[:120]
+    return ""
+
+
+def baseline(command, work, timeout):
+    tree = work / "tree"
+    copy_tree(tree)
+    log = work / "test.log"
+    code, seconds = run_test(command, tree, log, timeout)
+    if code is None:
+        return Outcome("time-out", seconds)
+    if code != 0 or assertion_failed(log):
+        return Outcome("failed", seconds, first_failure(log, tree))
+    return Outcome("passed", seconds)
+
+
+def run_mutant(mutant, work, timeout):
+    tree = work / "tree"
+    copy_tree(tree)
+    line, notes = apply(mutant, tree)
+    if line is None:
+        return Outcome("line gone", 0.0, notes[0])
+
+    log = work / "test.log"
+    code, seconds = run_test(mutant.test, tree, log, timeout)
+    if code is None:
+        return Outcome("time-out", seconds, notes=notes)
+
+    # The unit makefiles judge a run by its closing line, but a failed
+    # assertion only reports an error and lets the run finish. It still counts
+    # as a kill.
+    if code == 0:
+        if assertion_failed(log):
+            return Outcome("killed", seconds, first_failure(log, tree), notes)
+        return Outcome("survived", seconds, notes=notes)
+
+    # A failing test only counts once we know the mutated RTL still elaborates.
+    good, message = builds(tree)
+    if not good:
+        return Outcome("build error", seconds, message.splitlines()[0], notes)
+    return Outcome("killed", seconds, first_failure(log, tree), notes)
+
+
+def waived(mutant):
+    if mutant.status.startswith("equivalent"):
+        return (EQUIV / (mutant.ident + ".eqy")).is_file()
+    return mutant.status.startswith("waived")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", action="append", metavar="ID", help="run this row only")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock seconds per test")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    args = parser.parse_args()
+
+    mutants = read_table(args.table)
+    if args.only:
+        wanted = set(args.only)
+        unknown = wanted - {m.ident for m in mutants}
+        if unknown:
+            parser.error("no such row: " + ", ".join(sorted(unknown)))
+        mutants = [m for m in mutants if m.ident in wanted]
+
+    build = args.build_dir.resolve()
+    if build.is_relative_to(ROOT) and not build.is_relative_to(ROOT / "build"):
+        parser.error("the build folder must be under build/ or outside the tree")
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Clean runs first
+    commands = sorted({m.test for m in mutants})
+    clean = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {
+            pool.submit(baseline, command, build / ("baseline_%d" % n), args.timeout): command
+            for n, command in enumerate(commands)
+        }
+        for future in concurrent.futures.as_completed(futures):
+            command = futures[future]
+            clean[command] = future.result()
+    for command in commands:
+        outcome = clean[command]
+        print("baseline %-8s %6.1f s  %s" % (outcome.verdict, outcome.seconds, command))
+        if outcome.detail:
+            print("  " + outcome.detail)
+    sys.stdout.flush()
+
+    # Mutants
+    runnable = [m for m in mutants if clean[m.test].verdict == "passed"]
+    outcomes = {m.ident: Outcome("unrun", 0.0, "baseline " + clean[m.test].verdict)
+                for m in mutants if m not in runnable}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(run_mutant, m, build / m.ident, args.timeout): m for m in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            outcomes[futures[future].ident] = future.result()
+
+    passed = failed = 0
+    for mutant in mutants:
+        outcome = outcomes[mutant.ident]
+        verdict = outcome.verdict
+        if verdict == "killed":
+            ok = True
+        elif verdict == "survived" and waived(mutant):
+            ok = True
+            verdict = "survived, " + mutant.status.split(":")[0]
+        else:
+            ok = False
+        passed += ok
+        failed += not ok
+        where = "%s:%d" % (mutant.file, mutant.line)
+        print("%s %-4s %-20s %6.1f s  %s" % (
+            mutant.ident, "ok" if ok else "FAIL", verdict, outcome.seconds, where))
+        for text in outcome.notes + ([outcome.detail] if outcome.detail else []):
+            print("    " + text)
+
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
