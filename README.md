@@ -52,8 +52,11 @@ It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
 `make test` (reference-model tests, unit testbenches and the top-level scenes
 in the four-state simulator and in Verilator) and `make elab` (the synthesis
 tool reads the whole design and refuses latches, loops and undriven or
-multiply driven nets). The vendor tools behind these targets are described in
-`tools/README.rst`.
+multiply driven nets), `make formal` (SymbiYosys proofs, see
+`formal/README.rst`) and `make mutants` (the deliberate test bugs of
+`dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its
+unit test). `make synth` runs synthesis and timing outside CI. The vendor tools
+behind these targets are described in `tools/README.rst`.
 
 ## Measured results
 
@@ -71,6 +74,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | 200 records (known issue) | `make test` (scene `isolation`) |
 | worst setup slack at 96 MHz, slow corner, synthesis layout estimate | at least 0 | +0.44 ns (-1.61 ns with ideal clocks and no repair) | `make synth` |
 | cells of the default build, with 7 SRAM macros | none set | 106,871 cells (19,896 registers), 3.61 mm2 | `make synth` |
+| mutants killed by their tests | at most two waived | 28 of 30 killed, 2 waived with reasons | `make mutants` |
 | formal proofs of the scheduler (wait bounds, no idle cycle, token order) | every property | 18 of 18 tasks proved | `make formal` |
 
 The masking-quality figures (halo and true echoes masked) are not measured on
