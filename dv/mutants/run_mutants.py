@@ -136,7 +136,30 @@ def first_failure(log, tree):
     return ""
 
 
+LOG_KEEP = 512 * 1024
+
+
+def trim_log(log):
+    """Keep the head and tail of a log; a firing assertion can print every cycle."""
+    if not log.is_file() or log.stat().st_size <= 2 * LOG_KEEP:
+        return
+    with open(log, "rb") as handle:
+        head = handle.read(LOG_KEEP)
+        handle.seek(-LOG_KEEP, 2)
+        tail = handle.read()
+    log.write_bytes(head + b"\n[... trimmed ...]\n" + tail)
+
+
 def baseline(command, work, timeout):
+    try:
+        return _baseline(command, work, timeout)
+    finally:
+        # Simulator caches of a copy run to gigabytes; keep only the log
+        shutil.rmtree(work / "tree", ignore_errors=True)
+        trim_log(work / "test.log")
+
+
+def _baseline(command, work, timeout):
     tree = work / "tree"
     copy_tree(tree)
     log = work / "test.log"
@@ -149,6 +172,14 @@ def baseline(command, work, timeout):
 
 
 def run_mutant(mutant, work, timeout):
+    try:
+        return _run_mutant(mutant, work, timeout)
+    finally:
+        shutil.rmtree(work / "tree", ignore_errors=True)
+        trim_log(work / "test.log")
+
+
+def _run_mutant(mutant, work, timeout):
     tree = work / "tree"
     copy_tree(tree)
     line, notes = apply(mutant, tree)
