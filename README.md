@@ -75,7 +75,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | worst setup slack at 96 MHz, slow corner, synthesis layout estimate | at least 0 | +0.44 ns (-1.61 ns with ideal clocks and no repair) | `make synth` |
 | cells of the default build, with 7 SRAM macros | none set | 106,871 cells (19,896 registers), 3.61 mm2 | `make synth` |
 | mutants killed by their tests | at most two waived | 28 of 30 killed, 2 waived with reasons | `make mutants` |
-| formal proofs of the scheduler (wait bounds, no idle cycle, token order) | every property | 18 of 18 tasks proved | `make formal` |
+| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions | every property, depth stated | 34 of 34 tasks pass; the egress data path and whole-egress checks are bounded (depths in `formal/README.rst`) | `make formal` |
 
 The masking-quality figures (halo and true echoes masked) are not measured on
 the RTL yet, and no layout has been run.
