@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+from contextlib import contextmanager
 import subprocess
 import sys
 import time
@@ -150,38 +151,36 @@ def trim_log(log):
     log.write_bytes(head + b"\n[... trimmed ...]\n" + tail)
 
 
-def baseline(command, work, timeout):
+@contextmanager
+def scratch_tree(work):
+    """A fresh copy of the tree for one run, removed afterwards with the log trimmed."""
+    tree = work / "tree"
+    copy_tree(tree)
     try:
-        return _baseline(command, work, timeout)
+        yield tree
     finally:
         # Simulator caches of a copy run to gigabytes; keep only the log
-        shutil.rmtree(work / "tree", ignore_errors=True)
+        shutil.rmtree(tree, ignore_errors=True)
         trim_log(work / "test.log")
 
 
-def _baseline(command, work, timeout):
-    tree = work / "tree"
-    copy_tree(tree)
-    log = work / "test.log"
-    code, seconds = run_test(command, tree, log, timeout)
-    if code is None:
-        return Outcome("time-out", seconds)
-    if code != 0 or assertion_failed(log):
-        return Outcome("failed", seconds, first_failure(log, tree))
-    return Outcome("passed", seconds)
+def baseline(command, work, timeout):
+    with scratch_tree(work) as tree:
+        log = work / "test.log"
+        code, seconds = run_test(command, tree, log, timeout)
+        if code is None:
+            return Outcome("time-out", seconds)
+        if code != 0 or assertion_failed(log):
+            return Outcome("failed", seconds, first_failure(log, tree))
+        return Outcome("passed", seconds)
 
 
 def run_mutant(mutant, work, timeout):
-    try:
-        return _run_mutant(mutant, work, timeout)
-    finally:
-        shutil.rmtree(work / "tree", ignore_errors=True)
-        trim_log(work / "test.log")
+    with scratch_tree(work) as tree:
+        return mutated_run(mutant, tree, work, timeout)
 
 
-def _run_mutant(mutant, work, timeout):
-    tree = work / "tree"
-    copy_tree(tree)
+def mutated_run(mutant, tree, work, timeout):
     line, notes = apply(mutant, tree)
     if line is None:
         return Outcome("line gone", 0.0, notes[0])
@@ -191,9 +190,8 @@ def _run_mutant(mutant, work, timeout):
     if code is None:
         return Outcome("time-out", seconds, notes=notes)
 
-    # The unit makefiles judge a run by its closing line, but a failed
-    # assertion only reports an error and lets the run finish. It still counts
-    # as a kill.
+    # A failed assertion counts as a kill even where a test target lets the
+    # run finish.
     if code == 0:
         if assertion_failed(log):
             return Outcome("killed", seconds, first_failure(log, tree), notes)
