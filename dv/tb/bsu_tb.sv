@@ -76,6 +76,7 @@ module bsu_tb #(
 
   function automatic void finish_test();
     if (env != null) env.report();
+    if (records_file != 0) $fclose(records_file);
     if (error_count == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -89,6 +90,7 @@ module bsu_tb #(
   // Scene and reset
   initial begin
     string dir;
+    string records_path;
     bsu_tb_scene scene;
     rst_n         = 1'b1;
     s_axis_tvalid = '0;
@@ -96,6 +98,7 @@ module bsu_tb #(
     psel          = 1'b0;
     penable       = 1'b0;
     trace         = $test$plusargs("trace");
+    if ($value$plusargs("records=%s", records_path)) records_file = $fopen(records_path, "w");
     if (!$value$plusargs("scene=%s", dir)) begin
       report_error("no scene given, run with +scene=DIR");
       finish_test();

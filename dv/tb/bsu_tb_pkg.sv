@@ -37,6 +37,7 @@ package bsu_tb_pkg;
   int error_count = 0;
   string first_error = "";
   bit trace = 0;
+  int records_file = 0;
 
   function automatic void report_error(string message);
     if (error_count == 0) first_error = message;
