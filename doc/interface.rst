@@ -463,6 +463,11 @@ accepted to the edge at which its last record is accepted on ``m_axis``, with
 times plus 160 cycles, where a line time is the interval between the head's
 successive line starts.
 
+Note that a window needs its last pixel, which arrives R pixel intervals after
+the center's own last beat, so a head whose pixel interval is longer than the
+reference rate's cannot meet this target by any causal window. The target is
+checked at the reference rate.
+
 Registers
 ---------
 
