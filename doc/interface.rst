@@ -697,6 +697,11 @@ classification, geometry, kernel, tables, floor, margin, range gate, shift and
 mode. No pixel is processed with values from two commits, even when frames
 follow with no blanking.
 
+The commit cycle is the cycle after the one in which the frame-start beat is
+accepted, because the beat is registered at the ingress before it reaches the
+register file. A write whose access acts in the acceptance cycle is therefore
+still part of the commit, and one that acts in the cycle after it is not.
+
 Outcomes when requests meet:
 
 * A shadow write in the same cycle as the commit is not part of that commit;

@@ -2,7 +2,7 @@
 
 from functools import partial
 
-from . import directed, multihead, randomized, review
+from . import directed, matrix, multihead, randomized, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -32,6 +32,10 @@ SCENES = {
     "review_abort_load": review.build_review_abort_load,
     "review_after_complete": review.build_review_after_complete,
     "review_zero_amp": review.build_review_zero_amp,
+    "b2b_narrower": partial(matrix.build_b2b, kind="narrower"),
+    "b2b_wider": partial(matrix.build_b2b, kind="wider"),
+    "b2b_equal": partial(matrix.build_b2b, kind="equal"),
+    "b2b_narrower_slow": partial(matrix.build_b2b, kind="narrower_slow"),
 }
 
 
