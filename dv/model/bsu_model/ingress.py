@@ -1,9 +1,11 @@
 """Framing of one head's beat stream into frames, errors and discards."""
 
-from dataclasses import dataclass, field
+from dataclasses import astuple, dataclass, field
 
+from .build import PIXEL_FIFO_DEPTH
 from .fields import FRAME_START, LINE_END, PIXEL_END, Echo
 from .questions import SpecQuestion
+from .scene import SceneError
 from .scoring import score_frame
 
 EXTRA_ECHO = 1
@@ -14,11 +16,65 @@ LONG_FRAME = 5
 OVERFLOW = 6
 DISABLE = 7
 
+# Pixels the FIFO holds, counting the one in the classifier
+FIFO_ROOM = PIXEL_FIFO_DEPTH + 1
+
+# Pixels the former may hold beyond the FIFO. Overflow is only taken as
+# certain once the lower bound of the fill passes the room by this much.
+FORMER_HOLD = 6
+
 # Head states
 IDLE = "idle"
 IN_FRAME = "in frame"
 COMPLETE = "complete"
 DISCARDING = "discarding"
+
+
+class FifoFill:
+    """Bounds on the fill of one head's pixel FIFO.
+
+    The block keeps up with one pixel every 2 x NUM_HEADS cycles and absorbs
+    a burst of FIFO_ROOM pixels, so below the upper bound no pixel can find
+    the FIFO full. The line store serves a head once in NUM_HEADS cycles and
+    every pixel needs at least one access, so the fill cannot fall faster
+    than that, which gives the lower bound.
+    """
+
+    def __init__(self, build):
+        self.fast = 1 / build.num_heads
+        self.slow = 1 / (2 * build.num_heads)
+        self.high = 0.0
+        self.low = 0.0
+        self.cycle = None
+
+    def _drain(self, cycle):
+        if self.cycle is not None:
+            elapsed = cycle - self.cycle
+            self.high = max(0.0, self.high - elapsed * self.slow)
+            self.low = max(0.0, self.low - elapsed * self.fast)
+        self.cycle = cycle
+
+    def push(self, cycle):
+        """Pixel in; returns (overflow possible, overflow certain)."""
+        self._drain(cycle)
+        self.high += 1
+        self.low += 1
+        return self.high > FIFO_ROOM, self.low > FIFO_ROOM + FORMER_HOLD
+
+    def marker(self, cycle):
+        """An abort marker may take an entry as well."""
+        self._drain(cycle)
+        self.high += 1
+
+    def may_be_full(self, cycle):
+        self._drain(cycle)
+        return self.high + 1 > FIFO_ROOM
+
+    def full(self, cycle):
+        """After an overflow the former may hold pixels beyond the FIFO."""
+        self._drain(cycle)
+        self.high = float(FIFO_ROOM + FORMER_HOLD)
+        self.low = float(FIFO_ROOM)
 
 
 @dataclass
@@ -43,6 +99,16 @@ class HeadIngress:
         self.records = []
         self.stats = []
         self.beats_since_disable = None
+        self.fifo = FifoFill(build)
+        self.cycle = None
+        # Pixel indices that may have found the FIFO full, while the overflow
+        # is possible but not yet certain
+        self.overflow = None
+
+    def _uncertain(self, what):
+        if self.overflow is not None:
+            raise SceneError(f"head {self.head}: {what} while a pixel FIFO "
+                             "overflow is possible but not certain")
 
     # Live enable, called after the CTRL write took effect
     def enable_written(self, old, new):
@@ -50,11 +116,14 @@ class HeadIngress:
             raise SpecQuestion("ENABLE cleared and set again in a frame with "
                                "no beat in between")
         if old and not new and self.state == IN_FRAME:
+            self._uncertain("ENABLE cleared")
             self._abort(DISABLE)
             self.beats_since_disable = 0
 
     # Beats
-    def beat(self, tdata, tuser):
+    def beat(self, tdata, tuser, cycle=None):
+        """One beat; without a cycle the pixel FIFO is not followed."""
+        self.cycle = cycle
         echo = Echo.unpack(tdata)
         if self.beats_since_disable is not None:
             self.beats_since_disable += 1
@@ -62,6 +131,10 @@ class HeadIngress:
         frame_start = bool(tuser & FRAME_START)
 
         if frame_start and enabled:
+            self._uncertain("a frame start")
+            if cycle is not None and self.fifo.may_be_full(cycle):
+                raise SceneError(f"head {self.head}: frame start at {cycle} "
+                                 "may find the pixel FIFO full")
             if self.state == IN_FRAME:
                 self._abort(TRUNCATED)
             self._start_frame()
@@ -97,6 +170,7 @@ class HeadIngress:
         last_col = frame.col == config.cols - 1
         line_error = tuser & PIXEL_END and bool(tuser & LINE_END) != last_col
         if len(frame.partial) == self.build.echoes:
+            self._uncertain("an extra echo")
             self._abort(EXTRA_ECHO, error_beat=echo)
             return
         if not tuser & PIXEL_END:
@@ -104,18 +178,30 @@ class HeadIngress:
             return
 
         if line_error:
+            self._uncertain("a line error")
             self._abort(SHORT_LINE if tuser & LINE_END else LONG_LINE,
                         error_beat=echo)
             return
 
+        certain = False
+        if self.cycle is not None:
+            possible, certain = self.fifo.push(self.cycle)
+            if possible and self.overflow is None:
+                self.overflow = []
+            if self.overflow is not None:
+                self.overflow.append(len(frame.pixels))
         frame.pixels.append(frame.partial + [echo])
         frame.partial = []
+        if certain:
+            self._overflow()
+            return
         if not last_col:
             frame.col += 1
             return
         frame.col = 0
         frame.row += 1
         if frame.row == config.rows:
+            self._uncertain("the frame's last line end")
             self._finish(cause=0)
             self.state = COMPLETE
             self.regs.heads[self.head].in_frame = 0
@@ -130,6 +216,35 @@ class HeadIngress:
         self.regs.count_error(self.head, cause)
         self._finish(cause)
         self._enter_discarding()
+        if self.cycle is not None:
+            self.fifo.marker(self.cycle)
+
+    def _overflow(self):
+        """Abort at the pixel that found the FIFO full.
+
+        That can be any pixel since the overflow became possible. The scene
+        must make the outcome the same for every one of them.
+        """
+        frame = self.frame
+        outcomes = set()
+        for index in self.overflow:
+            result = score_frame(self.build, self.head, frame.config,
+                                 frame.pixels[:index], complete=False,
+                                 vectorized=self.vectorized)
+            lost = sum(echo.valid for pixel in frame.pixels[index:]
+                       for echo in pixel)
+            outcomes.add((tuple(result.records), astuple(result.stats), lost))
+        if len(outcomes) > 1:
+            raise SceneError(f"head {self.head}: the outcome of the pixel FIFO "
+                             "overflow depends on the pixel that overflowed")
+        lost = outcomes.pop()[2]
+        frame.pixels = frame.pixels[:self.overflow[0]]
+        self.overflow = None
+        self.regs.count_discarded(self.head, 0, lost)
+        self.regs.count_error(self.head, OVERFLOW)
+        self._finish(OVERFLOW)
+        self._enter_discarding()
+        self.fifo.full(self.cycle)
 
     def _enter_discarding(self):
         self.state = DISCARDING
@@ -153,6 +268,7 @@ class HeadIngress:
         """
         if self.state != IN_FRAME:
             return
+        self._uncertain("a reset")
         frame = self.frame
         result = score_frame(self.build, self.head, frame.config, frame.pixels,
                              complete=False, vectorized=self.vectorized)

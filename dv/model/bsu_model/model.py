@@ -207,9 +207,9 @@ class EpochRun:
         events.sort(key=lambda event: event[:3])
 
         dropped = []
-        for _, order, index, item in events:
+        for cycle, order, index, item in events:
             if order == 1:
-                self.heads[index].beat(item.tdata, item.tuser)
+                self.heads[index].beat(item.tdata, item.tuser, cycle)
             else:
                 self._check_placement(item, self.windows[index], 0)
                 self._access(item, dropped)

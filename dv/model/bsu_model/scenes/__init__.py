@@ -2,7 +2,8 @@
 
 from functools import partial
 
-from . import directed, matrix, multihead, randomized, review
+from . import (directed, matrix, multihead, random_multihead, randomized,
+               review)
 
 SCENES = {
     "random": randomized.build_random,
@@ -36,6 +37,12 @@ SCENES = {
     "b2b_wider": partial(matrix.build_b2b, kind="wider"),
     "b2b_equal": partial(matrix.build_b2b, kind="equal"),
     "b2b_narrower_slow": partial(matrix.build_b2b, kind="narrower_slow"),
+    "random_multihead": random_multihead.build_random_multihead,
+    "random_multihead_drops": partial(random_multihead.build_random_multihead,
+                                      drops=True),
+    "random_multihead_wide": partial(random_multihead.build_random_multihead,
+                                     wide=True),
+    "flush_narrow": random_multihead.build_flush_narrow,
 }
 
 
