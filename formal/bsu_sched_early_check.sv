@@ -6,7 +6,8 @@ module bsu_sched_early_check
     parameter int unsigned NUM_HEADS     = 2,
     parameter int unsigned ECHOES        = 2,
     parameter int unsigned KERNEL_RADIUS = 2,
-    parameter int unsigned WEIGHT_MAX    = 15
+    parameter int unsigned WEIGHT_MAX    = 15,
+    parameter bit          WEIGHT_HOLD   = 1'b1
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -15,7 +16,8 @@ module bsu_sched_early_check
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i
+    input logic [NUM_HEADS-1:0]               eof_valid_i,
+    input logic [NUM_HEADS-1:0]               eof_room_i
 );
 
   localparam int unsigned BOUND_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
@@ -38,7 +40,8 @@ module bsu_sched_early_check
       .NUM_HEADS    (NUM_HEADS),
       .ECHOES       (ECHOES),
       .KERNEL_RADIUS(KERNEL_RADIUS),
-      .WEIGHT_MAX   (WEIGHT_MAX)
+      .WEIGHT_MAX   (WEIGHT_MAX),
+      .WEIGHT_HOLD  (WEIGHT_HOLD)
   ) u_env (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -48,6 +51,7 @@ module bsu_sched_early_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
+      .eof_room_i     (eof_room_i),
       .seen_o         (seen),
       .final_valid_o  (),
       .final_ready_o  (),
@@ -57,6 +61,7 @@ module bsu_sched_early_check
       .early_mask_o   (early_mask),
       .eof_valid_o    (),
       .eof_ready_o    (),
+      .eof_room_o     (),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()
@@ -134,8 +139,11 @@ module bsu_sched_early_check
   always_comb begin
     if (seen) begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        // Wait bound
-        if (early_valid[h] && !hit[h]) assert (waited[h] <= bound[h]);
+        // Wait bound for the weights held, and for the largest weight when they change
+        if (early_valid[h] && !hit[h]) begin
+          if (WEIGHT_HOLD) assert (waited[h] <= bound[h]);
+          assert (32'(waited[h]) <= BOUND_MAX);
+        end
 
         // Two phases per valid echo, in order, the last one with the handshake
         if (hit[h]) begin

@@ -6,7 +6,9 @@ module bsu_sched_env
     parameter int unsigned NUM_HEADS     = 2,
     parameter int unsigned ECHOES        = 2,
     parameter int unsigned KERNEL_RADIUS = 2,
-    parameter int unsigned WEIGHT_MAX    = 15
+    parameter int unsigned WEIGHT_MAX    = 15,
+    // Clear to let SCHED_WEIGHT change in any cycle
+    parameter bit          WEIGHT_HOLD   = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +20,7 @@ module bsu_sched_env
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
     input logic [NUM_HEADS-1:0]               eof_valid_i,
+    input logic [NUM_HEADS-1:0]               eof_room_i,
 
     // Handshakes of the previous cycle
     output logic                             seen_o,
@@ -29,6 +32,7 @@ module bsu_sched_env
     output logic [NUM_HEADS-1:0][ECHOES-1:0] early_mask_o,
     output logic [NUM_HEADS-1:0]             eof_valid_o,
     output logic [NUM_HEADS-1:0]             eof_ready_o,
+    output logic [NUM_HEADS-1:0]             eof_room_o,
 
     // Scheduler outputs, registered, so they hold the previous cycle's decisions
     output issue_t issue_o,
@@ -93,6 +97,7 @@ module bsu_sched_env
       .eof_valid_i   (eof_valid_i),
       .eof_ready_o   (eof_ready),
       .eof_i         (eof),
+      .eof_room_i    (eof_room_i),
       .issue_o       (issue_o),
       .eof_valid_o   (eof_out_valid_o),
       .eof_o         (eof_out_o)
@@ -113,6 +118,7 @@ module bsu_sched_env
       early_mask_o  <= '0;
       eof_valid_o   <= '0;
       eof_ready_o   <= '0;
+      eof_room_o    <= '0;
     end else begin
       seen_o        <= 1'b1;
       weight_q      <= sched_weight_i;
@@ -124,6 +130,7 @@ module bsu_sched_env
       early_mask_o  <= early_mask_i;
       eof_valid_o   <= eof_valid_i;
       eof_ready_o   <= eof_ready;
+      eof_room_o    <= eof_room_i;
     end
   end
 
@@ -161,7 +168,7 @@ module bsu_sched_env
       // verilator lint_on CMPCONST
     end
 
-    if (seen_o) assume (sched_weight_i == weight_q);
+    if (seen_o && WEIGHT_HOLD) assume (sched_weight_i == weight_q);
     if (KERNEL_RADIUS == 1) assume (early_valid_i == '0);
   end
 

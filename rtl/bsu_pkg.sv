@@ -32,6 +32,7 @@ package bsu_pkg;
   // Arithmetic widths
   localparam int unsigned CI_W = COEF_W + INTENSITY_W;  // u12.8
   localparam int unsigned TERM_W = CI_W + COEF_W;  // u12.16
+  localparam int unsigned TERM_HALF_W = TERM_W - COEF_W / 2;  // c x I times one half of w
   localparam int unsigned FLARE_W = 33;  // u17.16
   localparam int unsigned FM_W = FLARE_W + MARGIN_W;  // u21.20
   localparam int unsigned AMP_SHIFT = 20;

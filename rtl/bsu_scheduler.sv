@@ -36,10 +36,11 @@ module bsu_scheduler
     input  summary_t     [NUM_HEADS-1:0][       1:0][LANES-1:0] early_lanes_i,
     input  center_word_t [NUM_HEADS-1:0][ECHOES-1:0]            early_echoes_i,
 
-    // End-of-frame tokens
+    // End-of-frame tokens, taken only while the scorer has room for the head's token
     input  logic [NUM_HEADS-1:0] eof_valid_i,
     output logic [NUM_HEADS-1:0] eof_ready_o,
     input  eof_t [NUM_HEADS-1:0] eof_i,
+    input  logic [NUM_HEADS-1:0] eof_room_i,
 
     output issue_t issue_o,
     output logic   eof_valid_o,
@@ -48,6 +49,9 @@ module bsu_scheduler
 
   localparam int unsigned HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
   localparam int unsigned FINAL_WAIT_MAX = (NUM_HEADS - 1) * ECHOES;
+  // Early wait bound at the largest weight, so that it holds whatever software writes
+  localparam int unsigned WEIGHT_MAX = (1 << WEIGHT_W) - 1;
+  localparam int unsigned EARLY_WAIT_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
 
   typedef logic [NUM_HEADS-1:0] head_mask_t;
   typedef logic [HEAD_IDX_W-1:0] head_index_t;
@@ -291,7 +295,7 @@ module bsu_scheduler
   eof_t       eof_d;
 
   always_comb begin
-    eof_open  = eof_valid_i & ~final_valid_i & ~early_valid_i;
+    eof_open  = eof_valid_i & eof_room_i & ~final_valid_i & ~early_valid_i;
     eof_grant = rotate_pick(eof_open, eof_start_q);
     eof_d     = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -334,17 +338,51 @@ module bsu_scheduler
 
 `ifndef BSU_ASSERTIONS_OFF
   localparam int unsigned WAIT_W = $clog2(FINAL_WAIT_MAX + 2);
+  localparam int unsigned EARLY_WAIT_W = $clog2(EARLY_WAIT_MAX + 2);
 
   // Cycles each head's final has waited for its first echo
   logic [NUM_HEADS-1:0][WAIT_W-1:0] final_wait_q;
 
+  // Early cycles of other heads since each head's early job last issued
+  logic [NUM_HEADS-1:0][EARLY_WAIT_W-1:0] early_wait_q;
+
+  // Early bound for the weights of this cycle
+  logic [NUM_HEADS-1:0][EARLY_WAIT_W-1:0] early_bound;
+  logic                                   final_bound_reached;
+  logic                                   early_bound_reached;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       final_wait_q <= '0;
+      early_wait_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (!final_valid_i[h] || final_grant[h]) final_wait_q[h] <= '0;
         else if (final_wait_q[h] != '1) final_wait_q[h] <= final_wait_q[h] + WAIT_W'(1);
+
+        if (!early_valid_i[h] || (issue_early && early_grant[h])) early_wait_q[h] <= '0;
+        else if (issue_early && early_wait_q[h] != '1) begin
+          early_wait_q[h] <= early_wait_q[h] + EARLY_WAIT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    final_bound_reached = 1'b0;
+    early_bound_reached = 1'b0;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      early_bound[h] = '0;
+      for (int unsigned g = 0; g < NUM_HEADS; g++) begin
+        if (g != h) early_bound[h] += EARLY_WAIT_W'(sched_weight_i[g]) * EARLY_WAIT_W'(2 * ECHOES);
+      end
+      if (final_valid_i[h] && final_grant[h] && !final_busy_q
+          && (final_wait_q[h] == WAIT_W'(FINAL_WAIT_MAX)
+              || final_wait_q[h] + WAIT_W'(1) == WAIT_W'(FINAL_WAIT_MAX))) begin
+        final_bound_reached = 1'b1;
+      end
+      if (early_valid_i[h] && 32'(early_wait_q[h]) + 1 >= 32'(early_bound[h])) begin
+        early_bound_reached = 1'b1;
       end
     end
   end
@@ -352,6 +390,9 @@ module bsu_scheduler
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head_checks
     `BSU_ASSERT(a_final_wait_bound, final_wait_q[h] <= WAIT_W'(FINAL_WAIT_MAX), clk_i, rst_ni)
+    `BSU_ASSERT(a_early_wait_bound, early_wait_q[h] <= EARLY_WAIT_W'(EARLY_WAIT_MAX), clk_i,
+                rst_ni)
+    `BSU_ASSERT(a_eof_room, eof_ready_o[h] |-> eof_room_i[h], clk_i, rst_ni)
     `BSU_ASSERT(a_final_has_echo, final_valid_i[h] |-> (final_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_early_has_echo, early_valid_i[h] |-> (early_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_final_hold,
@@ -402,6 +443,10 @@ module bsu_scheduler
       a_issue_last_on_final,
       (issue_o.valid && issue_o.last_echo) |-> (issue_o.phase inside {PHASE_FINAL, PHASE_WHOLE}),
       clk_i, rst_ni)
+  // Waits within one cycle of their bounds
+  `BSU_COVER(cov_final_wait_bound, final_bound_reached, clk_i, rst_ni)
+  `BSU_COVER(cov_early_wait_bound, early_bound_reached, clk_i, rst_ni)
+
   if (KERNEL_RADIUS == 1) begin : g_whole_phase
     `BSU_ASSERT(a_issue_whole, issue_o.valid |-> (issue_o.phase == PHASE_WHOLE), clk_i, rst_ni)
   end else begin : g_split_phases

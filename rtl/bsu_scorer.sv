@@ -3,8 +3,9 @@
 // We score one phase of one echo a cycle in eight lanes, one kernel position each, and add the
 // lane terms exactly. Early phases leave their sum in a partial-sum register per head and echo, and
 // the final (or whole) phase adds it to give the flare F, which then goes through the margin
-// product, the ghost test, the confidence and the head's mode. End-of-frame tokens ride a side pipe
-// of the same depth, so they leave behind every item of their head issued before them.
+// product, the log2 for the confidence, the ghost test and the head's mode. An end-of-frame token
+// parks its statistics in its head's slot and sends only a marker down a side pipe of the same
+// depth, so it leaves behind every item of its head issued before it.
 
 `include "bsu_assert.svh"
 
@@ -23,16 +24,22 @@ module bsu_scorer
 
     input issue_t issue_i,
     input logic   eof_valid_i,
+    // The scorer keeps head, parity, cause and the front-end counts of a token. It fills in the
+    // ghost counts, and the egress fills in its own.
+    // verilator lint_off UNUSEDSIGNAL
     input eof_t   eof_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     input bank_cfg_t [NUM_HEADS-1:0][1:0] bank_i,
 
-    output score_item_t item_o,
-    output logic        eof_valid_o,
-    output eof_t        eof_o
+    output score_item_t                 item_o,
+    output logic                        eof_valid_o,
+    output eof_t                        eof_o,
+    output logic        [NUM_HEADS-1:0] eof_room_o
 );
 
-  localparam int unsigned SUM_W = TERM_W + $clog2(LANES);
+  localparam int unsigned HALF_SUM_W = TERM_HALF_W + $clog2(LANES);
+  localparam int unsigned WEIGHT_HALF_W = COEF_W / 2;
   localparam int unsigned LOG_W = 9;
   localparam int unsigned CONF_DIFF_W = LOG_W + 2;
   // L(A x 2^20) is L(A) + 160, and the confidence is centered at 128.
@@ -42,9 +49,11 @@ module bsu_scorer
   localparam int unsigned ST_GATE = 0;
   localparam int unsigned ST_PRODUCT = 1;
   localparam int unsigned ST_TERM = 2;
-  localparam int unsigned ST_FLARE = 3;
-  localparam int unsigned ST_MARGIN = 4;
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned ST_SUM = 3;
+  localparam int unsigned ST_FLARE = 4;
+  localparam int unsigned ST_MARGIN = 5;
+  localparam int unsigned ST_LOG = 6;
+  localparam int unsigned STAGES = 7;
 
   typedef struct packed {
     logic [HEAD_W-1:0]     head;
@@ -106,12 +115,12 @@ module bsu_scorer
     end
   end
 
-  // Frame bank fields, each read in the stage that uses it
+  // Frame bank fields, each read one stage ahead of its use
   // verilator lint_off UNUSEDSIGNAL
   bank_cfg_t gate_bank;
   bank_cfg_t product_bank;
-  bank_cfg_t margin_bank;
-  bank_cfg_t out_bank;
+  bank_cfg_t flare_bank;
+  bank_cfg_t log_bank;
   // verilator lint_on UNUSEDSIGNAL
 
   // Lane coefficients
@@ -135,7 +144,8 @@ module bsu_scorer
   end
 
   // Lanes
-  logic [LANES-1:0][TERM_W-1:0] lane_term;
+  logic [LANES-1:0][TERM_HALF_W-1:0] term_low;
+  logic [LANES-1:0][TERM_HALF_W-1:0] term_high;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     bsu_scorer_lane u_lane (
@@ -150,53 +160,83 @@ module bsu_scorer
         .product_load_i(stage_valid_q[ST_GATE]),
         .wtable_i      (product_bank.wtable),
         .term_load_i   (stage_valid_q[ST_PRODUCT]),
-        .term_o        (lane_term[l])
+        .term_low_o    (term_low[l]),
+        .term_high_o   (term_high[l])
     );
   end
 
-  // Eight-way sum and partial sums
-  // The partial sum is read, added and written back in this one stage, so a phase of the same head
-  // and echo in the next cycle already sees the new value.
-  logic   [ NUM_HEADS-1:0][ECHOES-1:0][FLARE_W-1:0] psum_q;
-  logic   [     SUM_W-1:0]                          lane_sum;
-  logic   [   FLARE_W-1:0]                          psum_read;
-  logic   [   FLARE_W-1:0]                          flare_total;
-  logic   [   FLARE_W-1:0]                          flare_q;
-  logic   [    HEAD_W-1:0]                          term_head;
-  logic   [ECHO_IDX_W-1:0]                          term_echo;
-  phase_e                                           term_phase;
+  // Eight-way sums, one per weight half
+  logic [HALF_SUM_W-1:0] low_sum;
+  logic [HALF_SUM_W-1:0] high_sum;
+  logic [HALF_SUM_W-1:0] low_sum_q;
+  logic [HALF_SUM_W-1:0] high_sum_q;
 
   always_comb begin
-    term_head  = stage_tag_q[ST_TERM].head;
-    term_echo  = stage_tag_q[ST_TERM].echo_index;
-    term_phase = stage_tag_q[ST_TERM].phase;
-
-    lane_sum   = '0;
+    low_sum  = '0;
+    high_sum = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
-      lane_sum = lane_sum + SUM_W'(lane_term[l]);
+      low_sum  = low_sum + HALF_SUM_W'(term_low[l]);
+      high_sum = high_sum + HALF_SUM_W'(term_high[l]);
     end
-
-    psum_read = '0;
-    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      for (int unsigned e = 0; e < ECHOES; e++) begin
-        if (term_head == HEAD_W'(h) && term_echo == ECHO_IDX_W'(e)) psum_read = psum_q[h][e];
-      end
-    end
-    if (KERNEL_RADIUS == 1 || term_phase == PHASE_EARLY0) psum_read = '0;
-    flare_total = psum_read + FLARE_W'(lane_sum);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      psum_q  <= '0;
-      flare_q <= '0;
+      low_sum_q  <= '0;
+      high_sum_q <= '0;
     end else if (stage_valid_q[ST_TERM]) begin
-      if (phase_scores(term_phase)) begin
-        flare_q <= flare_total;
+      low_sum_q  <= low_sum;
+      high_sum_q <= high_sum;
+    end
+  end
+
+  // Partial sums and flare
+  // The partial sum is read, added and written back in this one stage, so a phase of the same head
+  // and echo in the next cycle already sees the new value and needs no forwarding.
+  logic   [ NUM_HEADS-1:0][ECHOES-1:0][FLARE_W-1:0] psum_q;
+  logic   [   FLARE_W-1:0]                          phase_sum;
+  logic   [   FLARE_W-1:0]                          psum_read;
+  logic   [   FLARE_W-1:0]                          flare_total;
+  logic   [   FLARE_W-1:0]                          flare_q;
+  logic   [  MARGIN_W-1:0]                          margin_q;
+  logic   [    TMIN_W-1:0]                          t_min_q;
+  logic   [    HEAD_W-1:0]                          sum_head;
+  logic   [ECHO_IDX_W-1:0]                          sum_echo;
+  phase_e                                           sum_phase;
+
+  always_comb begin
+    sum_head   = stage_tag_q[ST_SUM].head;
+    sum_echo   = stage_tag_q[ST_SUM].echo_index;
+    sum_phase  = stage_tag_q[ST_SUM].phase;
+    flare_bank = bank_of(bank_i, sum_head, stage_tag_q[ST_SUM].parity);
+
+    phase_sum  = FLARE_W'(low_sum_q) + (FLARE_W'(high_sum_q) << WEIGHT_HALF_W);
+
+    psum_read  = '0;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      for (int unsigned e = 0; e < ECHOES; e++) begin
+        if (sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) psum_read = psum_q[h][e];
+      end
+    end
+    if (KERNEL_RADIUS == 1 || sum_phase == PHASE_EARLY0) psum_read = '0;
+    flare_total = psum_read + phase_sum;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psum_q   <= '0;
+      flare_q  <= '0;
+      margin_q <= '0;
+      t_min_q  <= '0;
+    end else if (stage_valid_q[ST_SUM]) begin
+      if (phase_scores(sum_phase)) begin
+        flare_q  <= flare_total;
+        margin_q <= flare_bank.margin;
+        t_min_q  <= flare_bank.t_min;
       end else if (KERNEL_RADIUS == 2) begin
         for (int unsigned h = 0; h < NUM_HEADS; h++) begin
           for (int unsigned e = 0; e < ECHOES; e++) begin
-            if (term_head == HEAD_W'(h) && term_echo == ECHO_IDX_W'(e)) begin
+            if (sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) begin
               psum_q[h][e] <= flare_total;
             end
           end
@@ -209,53 +249,79 @@ module bsu_scorer
   logic [FM_W-1:0] product_q;
   logic            floor_ok_q;
 
-  assign margin_bank = bank_of(bank_i, stage_tag_q[ST_FLARE].head, stage_tag_q[ST_FLARE].parity);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_q  <= '0;
       floor_ok_q <= 1'b0;
     end else if (stage_valid_q[ST_FLARE]) begin
-      product_q  <= FM_W'(flare_q) * FM_W'(margin_bank.margin);
-      floor_ok_q <= flare_q >= {1'b0, margin_bank.t_min, 8'b0};
+      product_q  <= FM_W'(flare_q) * FM_W'(margin_q);
+      floor_ok_q <= flare_q >= {1'b0, t_min_q, 8'b0};
     end
   end
 
-  // Ghost test and confidence
+  // Logarithms and ghost test
+  logic [AMP_W-1:0] margin_amp;
+  logic             margin_eligible;
+  logic [LOG_W-1:0] log_product_q;
+  logic [LOG_W-1:0] log_amp_q;
+  logic             product_zero_q;
+  logic             covered_q;
+  logic             eligible_q;
+  mode_e            mode_q;
+
+  always_comb begin
+    margin_amp = stage_tag_q[ST_MARGIN].center.echo.amp;
+    margin_eligible = stage_tag_q[ST_MARGIN].center.echo.valid
+                      && !stage_tag_q[ST_MARGIN].center.saturated && floor_ok_q;
+    log_bank = bank_of(bank_i, stage_tag_q[ST_MARGIN].head, stage_tag_q[ST_MARGIN].parity);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_product_q  <= '0;
+      log_amp_q      <= '0;
+      product_zero_q <= 1'b0;
+      covered_q      <= 1'b0;
+      eligible_q     <= 1'b0;
+      mode_q         <= MODE_OFF;
+    end else if (stage_valid_q[ST_MARGIN]) begin
+      log_product_q  <= log2_eighths(product_q);
+      log_amp_q      <= log2_eighths(FM_W'(margin_amp));
+      product_zero_q <= product_q == '0;
+      covered_q      <= (FM_W'(margin_amp) << AMP_SHIFT) <= product_q;
+      eligible_q     <= margin_eligible;
+      mode_q         <= log_bank.mode;
+    end
+  end
+
+  // Confidence
+  // The mode comes from its own register, so the output stage leaves the tag's parity unread.
+  // verilator lint_off UNUSEDSIGNAL
   tag_t                          out_tag;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          out_valid;
-  logic                          eligible;
-  logic                          covered;
-  logic                          product_zero;
   logic                          amp_zero;
-  logic        [      LOG_W-1:0] log_product;
-  logic        [      LOG_W-1:0] log_amp;
   logic signed [CONF_DIFF_W-1:0] conf_diff;
   logic        [     CONF_W-1:0] confidence;
   logic                          ghost;
 
   always_comb begin
-    out_tag = stage_tag_q[ST_MARGIN];
-    out_valid = stage_valid_q[ST_MARGIN];
+    out_tag   = stage_tag_q[ST_LOG];
+    out_valid = stage_valid_q[ST_LOG];
 
-    eligible = out_tag.center.echo.valid && !out_tag.center.saturated && floor_ok_q;
-    covered = (FM_W'(out_tag.center.echo.amp) << AMP_SHIFT) <= product_q;
-    product_zero = product_q == '0;
-    amp_zero = out_tag.center.echo.amp == '0;
-    log_product = log2_eighths(product_q);
-    log_amp = log2_eighths(FM_W'(out_tag.center.echo.amp));
-    conf_diff = CONF_DIFF_W'(log_product) - CONF_DIFF_W'(log_amp) - CONF_DIFF_W'(CONF_OFFSET);
+    amp_zero  = out_tag.center.echo.amp == '0;
+    conf_diff = CONF_DIFF_W'(log_product_q) - CONF_DIFF_W'(log_amp_q) - CONF_DIFF_W'(CONF_OFFSET);
 
-    if (!eligible) confidence = '0;
-    else if (!product_zero && !amp_zero) begin
+    if (!eligible_q) confidence = '0;
+    else if (!product_zero_q && !amp_zero) begin
       if (conf_diff < 0) confidence = '0;
       else if (conf_diff > $signed(CONF_DIFF_W'(255))) confidence = '1;
       else confidence = conf_diff[CONF_W-1:0];
-    end else if (!product_zero) confidence = '1;
+    end else if (!product_zero_q) confidence = '1;
     else if (amp_zero) confidence = CONF_W'(128);
     else confidence = '0;
 
-    ghost = eligible && covered;
+    ghost = eligible_q && covered_q;
   end
 
   // Mode and output item
@@ -267,9 +333,8 @@ module bsu_scorer
   score_item_t                  item_d;
 
   always_comb begin
-    out_bank              = bank_of(bank_i, out_tag.head, out_tag.parity);
-    flag_mode             = out_bank.mode == MODE_FLAG;
-    remove_mode           = out_bank.mode == MODE_REMOVE;
+    flag_mode             = mode_q == MODE_FLAG;
+    remove_mode           = mode_q == MODE_REMOVE;
     send                  = !(remove_mode && ghost);
     pixel_count           = pixel_count_q + ECHO_CNT_W'(send);
 
@@ -303,36 +368,78 @@ module bsu_scorer
     end
   end
 
-  // End-of-frame side pipe
-  logic [STAGES-1:0] token_valid_q;
-  eof_t [STAGES-1:0] token_q;
+  // Token slots and marker pipe
+  // The scheduler sends a head's token only while the head's slot is free, counting the token in
+  // its own output register as taken, so one slot per head is enough.
+  typedef struct packed {
+    logic              parity;
+    logic              had_work;
+    cause_e            cause;
+    logic [STAT_W-1:0] echoes_in;
+    logic [STAT_W-1:0] sat_pixels;
+    logic [STAT_W-1:0] drop_abort;
+  } slot_t;
+
+  logic  [NUM_HEADS-1:0]             slot_busy_q;
+  slot_t [NUM_HEADS-1:0]             slot_q;
+  logic  [   STAGES-1:0]             marker_valid_q;
+  logic  [   STAGES-1:0][HEAD_W-1:0] marker_head_q;
+  logic  [   HEAD_W-1:0]             eof_head_q;
+  logic  [NUM_HEADS-1:0]             slot_load;
+  logic  [NUM_HEADS-1:0]             slot_free;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      slot_load[h]  = eof_valid_i && (eof_i.head == HEAD_W'(h));
+      slot_free[h]  = eof_valid_o && (eof_head_q == HEAD_W'(h));
+      eof_room_o[h] = !slot_busy_q[h] && !slot_load[h];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      token_valid_q <= '0;
-      token_q       <= '0;
+      slot_busy_q    <= '0;
+      slot_q         <= '0;
+      marker_valid_q <= '0;
+      marker_head_q  <= '0;
     end else begin
-      token_valid_q <= {token_valid_q[STAGES-2:0], eof_valid_i};
-      if (eof_valid_i) token_q[0] <= eof_i;
-      for (int unsigned s = 1; s < STAGES; s++) begin
-        if (token_valid_q[s-1]) token_q[s] <= token_q[s-1];
+      marker_valid_q <= {marker_valid_q[STAGES-2:0], eof_valid_i};
+      marker_head_q  <= {marker_head_q[STAGES-2:0], eof_i.head};
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        if (slot_load[h]) begin
+          slot_busy_q[h]       <= 1'b1;
+          slot_q[h].parity     <= eof_i.parity;
+          slot_q[h].had_work   <= eof_i.had_work;
+          slot_q[h].cause      <= eof_i.cause;
+          slot_q[h].echoes_in  <= eof_i.stats.echoes_in;
+          slot_q[h].sat_pixels <= eof_i.stats.sat_pixels;
+          slot_q[h].drop_abort <= eof_i.stats.drop_abort;
+        end else if (slot_free[h]) begin
+          slot_busy_q[h] <= 1'b0;
+        end
       end
     end
   end
 
   // Ghost counts per head since the head's previous token
-  // An item in the same cycle as its own head's token would count toward that token, although the
+  // An item in the same cycle as its own head's marker would count toward that token, although the
   // scheduler never issues a head's phase in the cycle it takes the head's token.
   logic [NUM_HEADS-1:0][STAT_W-1:0] flagged_q;
   logic [NUM_HEADS-1:0][STAT_W-1:0] removed_q;
   logic [NUM_HEADS-1:0][STAT_W-1:0] flagged_now;
   logic [NUM_HEADS-1:0][STAT_W-1:0] removed_now;
-  logic                             token_out_valid;
-  eof_t                             token_out;
+  logic                             marker_out_valid;
+  logic [   HEAD_W-1:0]             marker_out_head;
+  logic [   STAT_W-1:0]             marker_flagged;
+  logic [   STAT_W-1:0]             marker_removed;
+  logic [   STAT_W-1:0]             eof_flagged_q;
+  logic [   STAT_W-1:0]             eof_removed_q;
 
   always_comb begin
-    token_out_valid = token_valid_q[ST_MARGIN];
-    token_out       = token_q[ST_MARGIN];
+    marker_out_valid = marker_valid_q[STAGES-1];
+    marker_out_head  = marker_head_q[STAGES-1];
+    marker_flagged   = '0;
+    marker_removed   = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       flagged_now[h] = flagged_q[h];
       removed_now[h] = removed_q[h];
@@ -340,22 +447,24 @@ module bsu_scorer
         flagged_now[h] = flagged_q[h] + STAT_W'(flag_mode && ghost);
         removed_now[h] = removed_q[h] + STAT_W'(remove_mode && ghost);
       end
-      if (token_q[ST_MARGIN].head == HEAD_W'(h)) begin
-        token_out.stats.ghosts_flagged = token_q[ST_MARGIN].stats.ghosts_flagged + flagged_now[h];
-        token_out.stats.ghosts_removed = token_q[ST_MARGIN].stats.ghosts_removed + removed_now[h];
+      if (marker_out_head == HEAD_W'(h)) begin
+        marker_flagged = flagged_now[h];
+        marker_removed = removed_now[h];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flagged_q   <= '0;
-      removed_q   <= '0;
-      eof_valid_o <= 1'b0;
-      eof_o       <= '0;
+      flagged_q     <= '0;
+      removed_q     <= '0;
+      eof_valid_o   <= 1'b0;
+      eof_head_q    <= '0;
+      eof_flagged_q <= '0;
+      eof_removed_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        if (token_out_valid && token_out.head == HEAD_W'(h)) begin
+        if (marker_out_valid && marker_out_head == HEAD_W'(h)) begin
           flagged_q[h] <= '0;
           removed_q[h] <= '0;
         end else begin
@@ -363,8 +472,30 @@ module bsu_scorer
           removed_q[h] <= removed_now[h];
         end
       end
-      eof_valid_o <= token_out_valid;
-      if (token_out_valid) eof_o <= token_out;
+      eof_valid_o <= marker_out_valid;
+      if (marker_out_valid) begin
+        eof_head_q    <= marker_out_head;
+        eof_flagged_q <= marker_flagged;
+        eof_removed_q <= marker_removed;
+      end
+    end
+  end
+
+  // Output token, read from its slot while the slot is still held
+  always_comb begin
+    eof_o                      = '0;
+    eof_o.head                 = eof_head_q;
+    eof_o.stats.ghosts_flagged = eof_flagged_q;
+    eof_o.stats.ghosts_removed = eof_removed_q;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      if (eof_head_q == HEAD_W'(h)) begin
+        eof_o.parity           = slot_q[h].parity;
+        eof_o.had_work         = slot_q[h].had_work;
+        eof_o.cause            = slot_q[h].cause;
+        eof_o.stats.echoes_in  = slot_q[h].echoes_in;
+        eof_o.stats.sat_pixels = slot_q[h].sat_pixels;
+        eof_o.stats.drop_abort = slot_q[h].drop_abort;
+      end
     end
   end
 
@@ -387,6 +518,9 @@ module bsu_scorer
   logic                                  pixel_open_q;
   logic [   HEAD_W-1:0]                  pixel_head_q;
 
+  // Token fields that the scorer and the egress fill in
+  logic                                  eof_later_fields;
+
   always_comb begin
     issue_epoch = 1'b0;
     out_epoch   = 1'b0;
@@ -395,9 +529,12 @@ module bsu_scorer
       if (issue_i.head == HEAD_W'(h)) issue_epoch = epoch_in_q[h];
       if (out_tag.head == HEAD_W'(h)) out_epoch = epoch_out_q[h];
       for (int unsigned e = 0; e < ECHOES; e++) begin
-        if (term_head == HEAD_W'(h) && term_echo == ECHO_IDX_W'(e)) psum_state = psum_state_q[h][e];
+        if (sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) psum_state = psum_state_q[h][e];
       end
     end
+    eof_later_fields = (eof_i.stats.ghosts_flagged | eof_i.stats.ghosts_removed
+                        | eof_i.stats.admitted | eof_i.stats.drop_ghost
+                        | eof_i.stats.drop_pixel) != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,12 +548,11 @@ module bsu_scorer
     end else begin
       epoch_pipe_q <= {epoch_pipe_q[STAGES-2:0], issue_epoch};
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        if (eof_valid_i && eof_i.head == HEAD_W'(h)) epoch_in_q[h] <= !epoch_in_q[h];
-        if (token_out_valid && token_out.head == HEAD_W'(h)) epoch_out_q[h] <= !epoch_out_q[h];
+        if (slot_load[h]) epoch_in_q[h] <= !epoch_in_q[h];
+        if (marker_out_valid && marker_out_head == HEAD_W'(h)) epoch_out_q[h] <= !epoch_out_q[h];
         for (int unsigned e = 0; e < ECHOES; e++) begin
-          if (stage_valid_q[ST_TERM] && term_head == HEAD_W'(h)
-              && term_echo == ECHO_IDX_W'(e)) begin
-            unique case (term_phase)
+          if (stage_valid_q[ST_SUM] && sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) begin
+            unique case (sum_phase)
               PHASE_EARLY0: psum_state_q[h][e] <= 2'd1;
               PHASE_EARLY1: psum_state_q[h][e] <= 2'd2;
               default:      psum_state_q[h][e] <= 2'd0;
@@ -449,24 +585,40 @@ module bsu_scorer
                 clk_i, rst_ni)
   end
 
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_slot_checks
+    `BSU_ASSERT(a_slot_free, slot_load[h] |-> !slot_busy_q[h], clk_i, rst_ni)
+    `BSU_ASSERT(a_slot_held, (marker_out_valid && marker_out_head == HEAD_W'(h)) |-> slot_busy_q[h],
+                clk_i, rst_ni)
+  end
+
+  `BSU_ASSERT(a_eof_later_fields_clear, eof_valid_i |-> !eof_later_fields, clk_i, rst_ni)
   `BSU_ASSERT(a_early1_after_early0,
-              (stage_valid_q[ST_TERM] && term_phase == PHASE_EARLY1) |-> (psum_state == 2'd1),
-              clk_i, rst_ni)
+              (stage_valid_q[ST_SUM] && sum_phase == PHASE_EARLY1) |-> (psum_state == 2'd1), clk_i,
+              rst_ni)
   `BSU_ASSERT(a_final_after_early1,
-              (stage_valid_q[ST_TERM] && term_phase == PHASE_FINAL) |-> (psum_state == 2'd2),
-              clk_i, rst_ni)
+              (stage_valid_q[ST_SUM] && sum_phase == PHASE_FINAL) |-> (psum_state == 2'd2), clk_i,
+              rst_ni)
   `BSU_ASSERT(a_item_final_only, out_valid |-> phase_scores(out_tag.phase), clk_i, rst_ni)
   `BSU_ASSERT(a_item_needs_stage, (item_d.rec_valid || item_d.pixel_end) |-> out_valid, clk_i,
               rst_ni)
   `BSU_ASSERT(a_pixel_count_max, out_valid |-> (pixel_count <= ECHO_CNT_W'(ECHOES)), clk_i, rst_ni)
   `BSU_ASSERT(a_pixel_one_head, (out_valid && pixel_open_q) |-> (out_tag.head == pixel_head_q),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_item_in_epoch, out_valid |-> (epoch_pipe_q[ST_MARGIN] == out_epoch), clk_i, rst_ni)
+  `BSU_ASSERT(a_item_in_epoch, out_valid |-> (epoch_pipe_q[STAGES-1] == out_epoch), clk_i, rst_ni)
   `BSU_ASSERT(a_token_after_pixel,
-              token_out_valid |-> !(pixel_open_q && pixel_head_q == token_out.head), clk_i, rst_ni)
+              marker_out_valid |-> !(pixel_open_q && pixel_head_q == marker_out_head), clk_i,
+              rst_ni)
   `BSU_ASSERT(a_token_apart_from_item,
-              (token_out_valid && out_valid) |-> (token_out.head != out_tag.head), clk_i, rst_ni)
+              (marker_out_valid && out_valid) |-> (marker_out_head != out_tag.head), clk_i, rst_ni)
   `BSU_ASSERT(a_token_not_with_issue,
               (eof_valid_i && issue_i.valid) |-> (eof_i.head != issue_i.head), clk_i, rst_ni)
+
+  // Confidence corners and a ghost in every mode
+  `BSU_COVER(cov_conf_0, out_valid && eligible_q && (confidence == CONF_W'(0)), clk_i, rst_ni)
+  `BSU_COVER(cov_conf_128, out_valid && (confidence == CONF_W'(128)), clk_i, rst_ni)
+  `BSU_COVER(cov_conf_255, out_valid && (confidence == CONF_W'(255)), clk_i, rst_ni)
+  `BSU_COVER(cov_mode_off_ghost, out_valid && ghost && (mode_q == MODE_OFF), clk_i, rst_ni)
+  `BSU_COVER(cov_mode_flag_ghost, out_valid && ghost && (mode_q == MODE_FLAG), clk_i, rst_ni)
+  `BSU_COVER(cov_mode_remove_ghost, out_valid && ghost && (mode_q == MODE_REMOVE), clk_i, rst_ni)
 
 endmodule

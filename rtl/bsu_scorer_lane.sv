@@ -1,4 +1,4 @@
-// One kernel position of the scorer: range gate, then c x I, then x w
+// One kernel position of the scorer: range gate, then c x I, then x w in two weight halves
 
 `include "bsu_assert.svh"
 
@@ -24,8 +24,9 @@ module bsu_scorer_lane
     input logic [WTABLE_ENTRIES-1:0][COEF_W-1:0] wtable_i,
 
     // Term stage
-    input  logic              term_load_i,
-    output logic [TERM_W-1:0] term_o
+    input  logic                   term_load_i,
+    output logic [TERM_HALF_W-1:0] term_low_o,
+    output logic [TERM_HALF_W-1:0] term_high_o
 );
 
   localparam int unsigned WINDEX_W = $clog2(WTABLE_ENTRIES);
@@ -79,11 +80,23 @@ module bsu_scorer_lane
   end
 
   // x w
+  // We multiply by each half of the weight, which keeps this stage short, and the scorer's add tree
+  // weighs the high half by 16.
+  localparam int unsigned WEIGHT_HALF_W = COEF_W / 2;
+
+  logic [WEIGHT_HALF_W-1:0] weight_low;
+  logic [WEIGHT_HALF_W-1:0] weight_high;
+
+  assign weight_low  = weight_q[WEIGHT_HALF_W-1:0];
+  assign weight_high = weight_q[COEF_W-1:WEIGHT_HALF_W];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      term_o <= '0;
+      term_low_o  <= '0;
+      term_high_o <= '0;
     end else if (term_load_i) begin
-      term_o <= TERM_W'(coef_intensity_q) * TERM_W'(weight_q);
+      term_low_o  <= TERM_HALF_W'(coef_intensity_q) * TERM_HALF_W'(weight_low);
+      term_high_o <= TERM_HALF_W'(coef_intensity_q) * TERM_HALF_W'(weight_high);
     end
   end
 

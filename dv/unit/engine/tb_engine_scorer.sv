@@ -63,6 +63,8 @@ module tb_engine_scorer
   score_item_t                      item;
   logic                             eof_valid_out;
   eof_t                             eof_out;
+  logic        [    NUM_HEADS-1:0] eof_room;
+  logic        [    NUM_HEADS-1:0] room_seen;
 
   always #5ns clk = ~clk;
 
@@ -79,7 +81,8 @@ module tb_engine_scorer
       .bank_i     (bank),
       .item_o     (item),
       .eof_valid_o(eof_valid_out),
-      .eof_o      (eof_out)
+      .eof_o      (eof_out),
+      .eof_room_o (eof_room)
   );
 
   // Random numbers, the same sequence in every simulator
@@ -561,6 +564,7 @@ module tb_engine_scorer
   int unsigned lock_head;
   logic        locked;
   int unsigned idle_percent;
+  int unsigned room_wait    [NUM_HEADS];
 
   task automatic start_frames();
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -632,10 +636,16 @@ module tb_engine_scorer
       end
     end
 
-    // At most one token a cycle, never for the head issued in the same cycle
+    // At most one token a cycle, never for the head issued in the same cycle, and only for a head
+    // that had room in the cycle before, as the scheduler's output register sees it
     candidates.delete();
     for (int unsigned k = 0; k < NUM_HEADS; k++) begin
-      if (head_state[k] == HEAD_TOKEN && int'(k) != issued_head) candidates.push_back(k);
+      if (head_state[k] == HEAD_TOKEN && int'(k) != issued_head && room_seen[k]) begin
+        candidates.push_back(k);
+      end
+      // A slot comes free once the head's previous token has left.
+      room_wait[k] = (head_state[k] == HEAD_TOKEN && !room_seen[k]) ? room_wait[k] + 1 : 0;
+      if (room_wait[k] == dut.STAGES + 3) fail($sformatf("head %0d: token slot stays busy", k));
     end
     if (candidates.size() != 0 && chance(70)) begin
       h                               = candidates[rnd(candidates.size())];
@@ -648,9 +658,6 @@ module tb_engine_scorer
       eof.stats.echoes_in             = STAT_W'(rnd(1 << 24));
       eof.stats.sat_pixels            = STAT_W'(rnd(1 << 24));
       eof.stats.drop_abort            = STAT_W'(rnd(1 << 24));
-      eof.stats.admitted              = STAT_W'(rnd(1 << 24));
-      eof.stats.drop_ghost            = STAT_W'(rnd(1 << 24));
-      eof.stats.drop_pixel            = STAT_W'(rnd(1 << 24));
       want                            = '0;
       want.is_token                   = 1'b1;
       want.token                      = eof;
@@ -683,10 +690,12 @@ module tb_engine_scorer
     bank      = '0;
     locked    = 1'b0;
     lock_head = 0;
+    room_seen = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       head_state[h]      = HEAD_START;
       head_frame[h]      = 0;
       head_tokens_out[h] = 0;
+      room_wait[h]       = 0;
       head_row[h]        = rnd(1024);
       head_col[h]        = rnd(1024);
       model_flagged[h]   = 0;
@@ -703,6 +712,8 @@ module tb_engine_scorer
       @(negedge clk);
       check_outputs();
       drive();
+      #1ps;
+      room_seen = eof_room;
       cycle++;
     end
     repeat (12) begin
