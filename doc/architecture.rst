@@ -80,14 +80,20 @@ final always goes before its own early work, because the early work belongs to
 the next center and would overwrite the partial sums.
 
 **Scorer** is a pipeline: range difference, gate and w index; c x I with the w
-lookup alongside; x w; the eight-way add with the partial sum; F x M; and the
-ghost test with confidence and mode. Each multiply has a stage of its own. The
-scorer ends every pixel with a pixel-end item carrying its record count, zero
-included.
+lookup alongside; the products with the two halves of w; the eight-way adds of
+those products; the partial sum; F x M; the logarithms of F x M and of the
+amplitude beside the ghost comparison; and the confidence with the mode. Each
+multiply has a stage of its own, and a partial sum is read, added and written
+back in one stage, so the next phase of the same echo sees it without
+forwarding. The scorer ends every pixel with a pixel-end item carrying its
+record count, zero included.
 
 End-of-frame tokens follow each head's work through the scheduler, scorer and
 egress. They cost no engine cycle and carry the frame's statistics, which each
 unit fills in as the token passes.
+In the scorer a token's statistics wait in a slot of its head while only the
+head number runs down a side pipe beside the items, and the scheduler takes the
+head's next token once that slot is free.
 
 Egress
 ------

@@ -431,7 +431,9 @@ never changes a result, because the sum is exact.
   ``SCHED_WEIGHT`` in units of one center. While a head has early work pending,
   the other heads together issue at most
   ``sum over other heads of SCHED_WEIGHT x 2 x ECHOES`` early cycles, plus final
-  cycles, before it issues.
+  cycles, before it issues. With the largest weight this is at most
+  ``(NUM_HEADS - 1) x 30 x ECHOES`` early cycles for any weights software writes,
+  also while they change, and the scheduler asserts that bound.
 * The engine never idles while any work is pending.
 
 Head timing model and sustainable rates
