@@ -4,7 +4,9 @@ import math
 from dataclasses import dataclass
 
 from ..arith import summarize, weight_index
+from ..config import MODE_FLAG
 from ..fields import AMP_MAX, RANGE_MAX, Echo, Record
+from .builder import SceneBuilder, pixel_interval, scene_config
 
 HALO = "halo"
 TRUE = "true"
@@ -13,7 +15,9 @@ TRUE = "true"
 # smallest amplitude the peak extractor reports.
 FLARE_GAIN = 0.6
 DETECT_THRESHOLD = 16
-OPTICS_PEAK = 28
+
+# Aggressors closer than this in range throw one flare pulse between them.
+PULSE_BINS = 6
 
 
 @dataclass
@@ -107,6 +111,38 @@ def disk_pixels(disk, rows, cols):
     return pixels
 
 
+def flare_pulses(group, rng, config):
+    """Halo echoes that one pixel sees from the aggressors in its window.
+
+    group holds (strength, aggressor) with strength the kernel entry scaled
+    by its disk's optics. Aggressors within PULSE_BINS of each other in range
+    make one pulse, and every aggressor in the gate adds to its amplitude.
+    """
+    group = sorted(group, key=lambda item: item[1].range)
+    pulses = [[group[0]]]
+    for item in group[1:]:
+        if item[1].range - pulses[-1][-1][1].range <= PULSE_BINS:
+            pulses[-1].append(item)
+        else:
+            pulses.append([item])
+
+    echoes = []
+    for pulse in pulses:
+        strongest = max(pulse, key=lambda item: item[0] * item[1].intensity)
+        center = max(0, strongest[1].range + round(rng.gauss(0, 1.5)))
+        flare = 0.0
+        for strength, aggressor in group:
+            range_diff = abs(center - aggressor.range)
+            if range_diff <= config.range_gate:
+                weight = config.wtable[weight_index(range_diff, config)]
+                flare += strength * aggressor.intensity * weight
+        amp = poisson(rng, FLARE_GAIN * flare / 65536)
+        if amp >= DETECT_THRESHOLD:
+            echoes.append(Echo(range=center, amp=min(AMP_MAX, amp),
+                               width=rng.randint(2, 6)))
+    return echoes
+
+
 def physical_frame(rng, build, config, disk_count=None):
     """Grid of echo lists and the label of every echo.
 
@@ -114,8 +150,9 @@ def physical_frame(rng, build, config, disk_count=None):
     gate from every surface around them, so their halos and the true echoes
     inside the halos can be told apart by range.
     """
-    rows, cols, radius = config.rows, config.cols, build.radius
-    grid = background(rng, rows, cols)
+    rows, cols = config.rows, config.cols
+    surfaces = background(rng, rows, cols)
+    grid = [[list(pixel) for pixel in line] for line in surfaces]
     if disk_count is None:
         disk_count = max(2, min(rows * cols // 120, 80))
     disks = place_disks(rng, rows, cols, disk_count)
@@ -125,7 +162,7 @@ def physical_frame(rng, build, config, disk_count=None):
     for disk in disks:
         spread = rng.uniform(0.8, 1.25)
         pixels = disk_pixels(disk, rows, cols)
-        reach = radius + 1
+        reach = build.radius + 1
         nearby = [echo.range for row, col in pixels
                   for r in range(row - reach, row + reach + 1)
                   for c in range(col - reach, col + reach + 1)
@@ -146,7 +183,9 @@ def physical_frame(rng, build, config, disk_count=None):
                 echo = Echo(range=disk.range + rng.randint(-1, 1),
                             amp=rng.randint(config.amp_sat, AMP_MAX),
                             width=rng.randint(config.width_sat, 31))
-            behind = [e for e in grid[row][col] if rng.random() < 0.4]
+            # Only the surface can show through a disk. Taking an earlier
+            # disk's echo here would put a true echo at an aggressor's range.
+            behind = [e for e in surfaces[row][col] if rng.random() < 0.4]
             behind = [Echo(e.range, max(DETECT_THRESHOLD, e.amp // 3),
                            e.width, 0) for e in behind[:1]]
             grid[row][col] = [echo] + behind
@@ -161,36 +200,22 @@ def physical_frame(rng, build, config, disk_count=None):
 
     # Halos follow the programmed kernel, scaled a little differently for
     # every disk because real optics are not that uniform.
-    reach = radius
     halo = {}
     for row in range(rows):
         for col in range(cols):
             if (row, col) in saturated:
                 continue
-            by_range = {}
-            for dy in range(-reach, reach + 1):
-                for dx in range(-reach, reach + 1):
-                    aggressor = aggressors.get((row + dy, col + dx))
-                    if aggressor is None:
-                        continue
-                    strength = OPTICS_PEAK / (1 + dy * dy + dx * dx) * \
+            group = []
+            for entry, dy, dx in build.kernel_entries:
+                aggressor = aggressors.get((row + dy, col + dx))
+                if aggressor is not None:
+                    strength = config.kernel[entry] * \
                         optics[(row + dy, col + dx)]
-                    by_range.setdefault(aggressor.range // 64, []).append(
-                        (strength, aggressor))
-            for group in by_range.values():
-                center = group[0][1].range + round(rng.gauss(0, 1.5))
-                flare = 0.0
-                for strength, aggressor in group:
-                    range_diff = abs(center - aggressor.range)
-                    if range_diff <= config.range_gate:
-                        weight = config.wtable[weight_index(range_diff,
-                                                            config)]
-                        flare += strength * aggressor.intensity * weight
-                amp = poisson(rng, FLARE_GAIN * flare / 65536)
-                if amp >= DETECT_THRESHOLD:
-                    halo.setdefault((row, col), []).append(
-                        Echo(range=center, amp=min(AMP_MAX, amp),
-                             width=rng.randint(2, 6)))
+                    group.append((strength, aggressor))
+            if group:
+                echoes = flare_pulses(group, rng, config)
+                if echoes:
+                    halo[(row, col)] = echoes
 
     labelled = [[[] for _ in range(cols)] for _ in range(rows)]
     labels = []
@@ -207,31 +232,101 @@ def physical_frame(rng, build, config, disk_count=None):
     return labelled, labels
 
 
-def masked_shares(scene, labels_by_frame=None):
-    """Shares of halo and true echoes masked, from expected records.
+class LabelError(ValueError):
+    """Records that do not line up with the labels of their head."""
 
-    Works for flag and remove mode: a flagged record or a missing record
-    counts as masked.
+
+def label_shares(records, labels, missing_masked):
+    """Masked and total counts of halo and true echoes.
+
+    records holds the 64-bit record words in arrival order, all heads mixed,
+    and labels the scene's Label list. A head's records follow its labels in
+    order, frame after frame, so we pair them up one by one. With
+    missing_masked a record may be missing (remove mode) and the echo counts
+    as masked; otherwise every labelled echo needs its record.
     """
-    sent = {}
-    for head, parts in enumerate(scene.records):
-        for part in parts:
-            frame = 0
-            previous = None
-            for word in part:
-                record = Record.unpack(word)
-                position = (record.row, record.col)
-                if previous is not None and position < previous:
-                    frame += 1
-                previous = position
-                sent[(frame, head, record.row, record.col,
-                      record.echo_index)] = record.ghost
+    by_head = {}
+    for word in records:
+        record = Record.unpack(word)
+        by_head.setdefault(record.head, []).append(record)
+    labels_of = {}
+    for label in labels:
+        labels_of.setdefault(label.head, []).append(label)
+
     counts = {HALO: [0, 0], TRUE: [0, 0]}
-    for label in scene.labels:
-        key = (label.frame, label.head, label.row, label.col,
-               label.echo_index)
-        masked = sent.get(key, 1)
-        counts[label.label][0] += masked
-        counts[label.label][1] += 1
-    return {name: (masked, total) for name, (masked, total) in
-            counts.items()}
+    for head in sorted(set(by_head) | set(labels_of)):
+        queue = labels_of.get(head, [])
+        if not queue:
+            raise LabelError(f"head {head} sent {len(by_head[head])} records "
+                             f"but has no labels")
+        position = 0
+        for number, record in enumerate(by_head.get(head, [])):
+            key = (record.row, record.col, record.echo_index)
+            while position < len(queue):
+                label = queue[position]
+                position += 1
+                if (label.row, label.col, label.echo_index) == key:
+                    counts[label.label][0] += record.ghost
+                    counts[label.label][1] += 1
+                    break
+                if not missing_masked:
+                    raise LabelError(
+                        f"head {head} record {number} is row {key[0]} column "
+                        f"{key[1]} echo {key[2]}, but frame {label.frame} "
+                        f"expects row {label.row} column {label.col} echo "
+                        f"{label.echo_index}")
+                counts[label.label][0] += 1
+                counts[label.label][1] += 1
+            else:
+                raise LabelError(f"head {head} record {number} (row {key[0]} "
+                                 f"column {key[1]} echo {key[2]}) has no "
+                                 f"label left to match")
+        missing = queue[position:]
+        if missing and not missing_masked:
+            raise LabelError(f"head {head} misses the records of "
+                             f"{len(missing)} labelled echoes, from frame "
+                             f"{missing[0].frame} row {missing[0].row} "
+                             f"column {missing[0].col}")
+        for label in missing:
+            counts[label.label][0] += 1
+            counts[label.label][1] += 1
+    return {name: tuple(pair) for name, pair in counts.items()}
+
+
+def masked_shares(scene):
+    """Shares of halo and true echoes masked, from the model's records.
+
+    In flag and remove mode alike, a flagged or missing record counts as
+    masked. Heads without labels are left out.
+    """
+    labelled = {label.head for label in scene.labels}
+    records = [word for head, parts in enumerate(scene.records)
+               if head in labelled for part in parts for word in part]
+    return label_shares(records, scene.labels, missing_masked=True)
+
+
+def build_quality(name, build, seed, config, frames=2):
+    """Physical frames on every head at once, all labelled.
+
+    Each head keeps one committed configuration and its own frames. The
+    egress is always ready, so every echo of a flag-mode frame has its
+    record.
+    """
+    heads = tuple(range(build.num_heads))
+    scene = SceneBuilder(name, build, seed, heads=heads,
+                         interval=pixel_interval(build, len(heads)))
+    rng = scene.rng
+    for head in heads:
+        scene.program(head, config)
+    for _ in range(frames):
+        for head in heads:
+            grid, labels = physical_frame(rng, build, config)
+            scene.frame(head, grid, labels=labels,
+                        frame_blank=rng.randint(0, 200))
+    return scene.finish()
+
+
+def quality_config(build, rows, cols, **changes):
+    """Configuration of the quality scenes, the usual set in flag mode."""
+    return scene_config(rows, min(cols, build.max_cols), mode=MODE_FLAG,
+                        **changes)
