@@ -3,3 +3,5 @@
 ELAB := tools/elab
 SIM4 := tools/sim4
 SYNTH := tools/synth
+LAYOUT := tools/layout
+EQUIV := tools/equiv
