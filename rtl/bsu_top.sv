@@ -63,6 +63,21 @@ module bsu_top
     .rst_no(rst_n)
   );
 
+  // Handshake outputs held low in reset
+  // A flop behind the synchronizer that powers up set is only cleared at the first
+  // clock edge, so we gate the handshake outputs with the reset as well.
+  logic [NUM_HEADS-1:0] head_tready;
+  logic                 egress_tvalid;
+  logic                 egress_tlast;
+  logic                 regfile_pready;
+  logic                 regfile_irq;
+
+  assign s_axis_tready_o = head_tready & {NUM_HEADS{rst_n}};
+  assign m_axis_tvalid_o = egress_tvalid && rst_n;
+  assign m_axis_tlast_o  = egress_tlast && egress_tvalid && rst_n;
+  assign pready_o        = regfile_pready && rst_n;
+  assign irq_o           = regfile_irq && rst_n;
+
   // Register file connections
   head_ctrl_t [NUM_HEADS-1:0]           head_ctrl;
   logic [NUM_HEADS-1:0]                 commit;
@@ -133,7 +148,7 @@ module bsu_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .s_axis_tvalid_i(s_axis_tvalid_i[h]),
-      .s_axis_tready_o(s_axis_tready_o[h]),
+      .s_axis_tready_o(head_tready[h]),
       .s_axis_tdata_i (s_axis_tdata_i[h]),
       .s_axis_tuser_i (s_axis_tuser_i[h]),
       .enable_i       (head_ctrl[h].enable),
@@ -292,10 +307,10 @@ module bsu_top
     .eof_i          (score_eof),
     .egress_weight_i(egress_weight),
     .pool_share_i   (pool_share),
-    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tvalid_o(egress_tvalid),
     .m_axis_tready_i(m_axis_tready_i),
     .m_axis_tdata_o (m_axis_tdata_o),
-    .m_axis_tlast_o (m_axis_tlast_o),
+    .m_axis_tlast_o (egress_tlast),
     .pub_valid_o    (pub_valid),
     .pub_eof_o      (pub_eof),
     .drop_valid_o   (drop_valid),
@@ -318,9 +333,9 @@ module bsu_top
     .pstrb_i           (pstrb_i),
     .pprot_i           (pprot_i),
     .prdata_o          (prdata_o),
-    .pready_o          (pready_o),
+    .pready_o          (regfile_pready),
     .pslverr_o         (pslverr_o),
-    .irq_o             (irq_o),
+    .irq_o             (regfile_irq),
     .ctrl_o            (head_ctrl),
     .commit_i          (commit),
     .geom_next_o       (geom_next),
