@@ -97,8 +97,8 @@ First review
      - Per-head arm bit; an armed shadow commits whole. A write in the commit
        cycle applies to the next commit.
      - Register-file unit test (commit with and without arm, writes in the
-       commit cycle). Scene files cannot place an access in the commit cycle,
-       so no top-level scene does.
+       commit cycle) and scene ``commit_race``, which places writes on
+       frame-start beats.
    * - DR-11
      - Amplitude zero makes log2 undefined, so model and RTL can differ.
      - minor

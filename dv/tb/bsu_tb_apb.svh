@@ -24,12 +24,16 @@ class bsu_tb_apb_driver;
   logic           [31:0] read_data         [        $];
   reads_state_e          reads;
 
+  // Head drivers, for accesses placed on a beat
+  bsu_tb_head_driver     heads             [MAX_HEADS];
+
   // Bus state
   bus_state_e            state;
   bit                    internal;
   bsu_tb_apb_item        current;
   logic           [11:0] current_addr;
   int                    access_cycles;
+  longint                setup_cycle;
   longint                last_end;
   int                    accesses;
   int                    delayed;
@@ -159,12 +163,28 @@ class bsu_tb_apb_driver;
                    current.mask
                    ));
 
+    if (current.anchored) check_anchor();
+
     // A cleared drop counter no longer matches the records seen
     head = int'(current.addr[11:8]) - 1;
     if (current.kind == ACCESS_WRITE && pslverr === 1'b0 && head >= 0 && head < MAX_HEADS &&
         current.addr[7:2] == REG_DROP_TOTAL[7:2])
       drop_total_written[head] = 1;
     item_index++;
+  endfunction
+
+  local function void check_anchor();
+    longint beat_cycle;
+    beat_cycle = heads[current.anchor_head].taken_at(current.anchor_beat);
+    if (beat_cycle != setup_cycle + 1)
+      report_error($sformatf(
+                   "%s: access phase in cycle %0d, but head %0d took beat %0d in cycle %0d",
+                   current.origin,
+                   setup_cycle + 1,
+                   current.anchor_head,
+                   current.anchor_beat,
+                   beat_cycle
+                   ));
   endfunction
 
   local function void idle_bus();
@@ -183,15 +203,17 @@ class bsu_tb_apb_driver;
     return items[item_index].cycle > cycle + longint'(POLL_GUARD_CYCLES);
   endfunction
 
-  local function void start_access(logic write, logic [11:0] addr, logic [31:0] data);
+  local function void start_access(logic write, logic [11:0] addr, logic [31:0] data,
+                                   logic [3:0] strb, longint cycle);
     state        = BUS_SETUP;
+    setup_cycle  = cycle;
     current_addr = addr;
     psel         = 1;
     penable      = 0;
     pwrite       = write;
     paddr        = addr;
     pwdata       = write ? data : 'x;
-    pstrb        = write ? 4'hf : 4'h0;
+    pstrb        = write ? strb : 4'h0;
     pprot        = 3'(accesses);
     accesses++;
   endfunction
@@ -204,17 +226,24 @@ class bsu_tb_apb_driver;
     idle_bus();
     if (reads == READS_RUNNING) begin
       internal = 1;
-      start_access(0, read_addr[read_data.size()], '0);
+      start_access(0, read_addr[read_data.size()], '0, 4'h0, cycle);
     end else if (!scene_done() && items[item_index].kind != ACCESS_IRQ &&
                  cycle >= items[item_index].cycle && cycle > last_end) begin
       internal = 0;
       current  = items[item_index];
       if (cycle > current.cycle && cycle > last_end + 1) delayed++;
-      start_access(current.kind == ACCESS_WRITE, current.addr, current.data);
+      if (current.anchored && cycle != current.cycle)
+        report_error($sformatf(
+                     "%s: access placed on a beat starts in cycle %0d instead of %0d",
+                     current.origin,
+                     cycle,
+                     current.cycle
+                     ));
+      start_access(current.kind == ACCESS_WRITE, current.addr, current.data, current.strb, cycle);
     end else if (reads == READS_PENDING && scene_allows_reads(cycle)) begin
       internal = 1;
       reads    = READS_RUNNING;
-      start_access(0, read_addr[0], '0);
+      start_access(0, read_addr[0], '0, 4'h0, cycle);
     end
   endfunction
 

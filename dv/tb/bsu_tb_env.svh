@@ -23,12 +23,10 @@ class bsu_tb_env;
   longint                                    cycle;
   bit                                        in_reset;
   int                                        reset_left;
-  bit                                        reset_done;
   bit                                        started;
   longint                                    run_cycles;
   scene_phase_e                              phase;
   bit                                        finished;
-  longint                                    edges;
   bit                                        tready_reported;
   bit                                        quiet_reported;
   longint                                    missing         [MAX_HEADS];
@@ -56,10 +54,11 @@ class bsu_tb_env;
     head_mask  = MAX_HEADS'((1 << num_heads) - 1);
     for (int h = 0; h < MAX_HEADS; h++) heads[h] = new(h);
     apb        = new;
+    apb.heads  = heads;
     sink       = new(scene);
     latency    = new(scene.latency);
     board      = new(num_heads, scene.drops, latency);
-    stats      = new(num_heads, apb, board);
+    stats      = new(num_heads, apb, board, scene.poll_period);
     in_reset   = 1;
     reset_left = INITIAL_RESET_CYCLES;
     rst_n      = 0;
@@ -69,7 +68,6 @@ class bsu_tb_env;
   endfunction
 
   function void step();
-    edges++;
     if (in_reset || cycle < 0) check_quiet();
     else monitor();
     if (started) run_cycles++;
@@ -79,7 +77,11 @@ class bsu_tb_env;
     finished = phase == SCENE_DONE;
   endfunction
 
-  // Outputs held low in reset and while the release is synchronized
+  // Outputs held low in reset and while the release is synchronized. This
+  // includes the first edge after power-up, before which reset was asserted
+  // asynchronously. A synchronizer that powers up at 0 gives no falling
+  // reset edge in simulation, so the block must hold these outputs low
+  // without one.
   local function void check_quiet();
     if (trace)
       $display(
@@ -92,11 +94,6 @@ class bsu_tb_env;
           irq
       );
     if (quiet_reported) return;
-
-    // The first edge is not checked. A reset synchronizer that powers up at 0
-    // gives no falling edge in simulation, so the flops behind it only reset
-    // at this edge.
-    if (edges == 1) return;
     if ((s_tready & head_mask) !== '0 || m_tvalid !== 1'b0 || pready !== 1'b0 || irq !== 1'b0) begin
       quiet_reported = 1;
       report_error($sformatf(
@@ -135,7 +132,7 @@ class bsu_tb_env;
   endfunction
 
   local function int final_epoch();
-    return scene.has_reset ? 1 : 0;
+    return scene.resets;
   endfunction
 
   local function void advance();
@@ -150,13 +147,13 @@ class bsu_tb_env;
     end
     cycle++;
     if (cycle == 0) start_epoch();
-    if (epoch == 0 && scene.has_reset && !reset_done && cycle == scene.reset_cycle) begin
+    if (epoch < scene.resets && cycle == scene.reset_cycle[epoch]) begin
       end_epoch();
-      epoch      = 1;
-      in_reset   = 1;
-      reset_done = 1;
-      reset_left = scene.reset_length;
-      rst_n      = 0;
+      reset_left = scene.reset_length[epoch];
+      epoch++;
+      in_reset = 1;
+      rst_n    = 0;
+      sink.select(epoch);
     end
   endfunction
 
@@ -239,7 +236,7 @@ class bsu_tb_env;
       s_tdata[h]  = heads[h].data;
       s_tuser[h]  = heads[h].user;
     end
-    m_tready = sink.ready(cycle);
+    m_tready = sink.ready(in_reset ? RESET_SINK_CYCLE : cycle);
   endfunction
 
   local function void check_limits();
@@ -256,8 +253,8 @@ class bsu_tb_env;
   endfunction
 
   local function void open_expectations();
-    if (scene.has_reset && !reset_done)
-      note($sformatf("reset at epoch 0 cycle %0d not reached", scene.reset_cycle));
+    if (epoch < scene.resets)
+      note($sformatf("reset in epoch %0d at cycle %0d not reached", epoch, scene.reset_cycle[epoch]));
     for (int h = 0; h < num_heads; h++) begin
       if (!heads[h].done()) note(heads[h].progress());
       if (board.heads[h].next_pixel < board.heads[h].pixels()) note(board.progress(h));

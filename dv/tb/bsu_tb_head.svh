@@ -8,6 +8,7 @@ class bsu_tb_head_driver;
   bit                     valid;
   logic            [31:0] data;
   logic            [ 2:0] user;
+  longint                 taken      [$];
 
   function new(int head);
     this.head = head;
@@ -19,6 +20,7 @@ class bsu_tb_head_driver;
     this.beats = beats;
     index      = 0;
     valid      = 0;
+    taken.delete();
     next_cycle = beats.gap.size() != 0 ? longint'(beats.gap[0]) : 0;
   endfunction
 
@@ -27,6 +29,7 @@ class bsu_tb_head_driver;
     beats = new;
     index = 0;
     valid = 0;
+    taken.delete();
   endfunction
 
   function bit done();
@@ -36,6 +39,7 @@ class bsu_tb_head_driver;
   // Returns 1 when the beat offered in this cycle was taken
   function bit monitor(longint cycle, logic ready);
     if (!valid || ready !== 1'b1) return 0;
+    taken.push_back(cycle);
     index++;
     if (!done()) next_cycle = cycle + 1 + longint'(beats.gap[index]);
     return 1;
@@ -50,6 +54,11 @@ class bsu_tb_head_driver;
       data = 'x;
       user = 'x;
     end
+  endfunction
+
+  // Cycle in which beat number was accepted, or -1
+  function longint taken_at(longint number);
+    return number < taken.size() ? taken[number] : -1;
   endfunction
 
   function string progress();

@@ -9,6 +9,12 @@ package bsu_tb_pkg;
   localparam int LATENCY_ALLOWANCE = 160;
   localparam int INITIAL_RESET_CYCLES = 5;
 
+  // Epochs of a scene, which its resets separate
+  localparam int MAX_EPOCHS = 8;
+
+  // Cycle number the ready pattern sees while reset is asserted
+  localparam longint RESET_SINK_CYCLE = -3;
+
   // The poller starts a read burst only when the next scene access is further
   // away than this, so scene accesses keep their cycles.
   localparam int POLL_GUARD_CYCLES = 48;

@@ -29,6 +29,28 @@ function automatic void split(string text, ref string words[$]);
   end
 endfunction
 
+// Unsigned hexadecimal word of at most width bits
+function automatic bit hex(string word, int width, output logic [63:0] value);
+  byte character;
+  logic [3:0] digit;
+  value = 0;
+  if (word.len() == 0 || word.len() > (width + 3) / 4) return 0;
+  for (int i = 0; i < word.len(); i++) begin
+    character = word[i];
+    if (character >= "0" && character <= "9") digit = 4'(int'(character) - "0");
+    else if (character >= "a" && character <= "f") digit = 4'(int'(character) - "a" + 10);
+    else if (character >= "A" && character <= "F") digit = 4'(int'(character) - "A" + 10);
+    else return 0;
+    value = {value[59:0], digit};
+  end
+  return 1;
+endfunction
+
+function automatic longint signed_decimal(string word);
+  if (word.len() > 1 && word[0] == "-") return -decimal(word.substr(1, word.len() - 1));
+  return decimal(word);
+endfunction
+
 function automatic longint decimal(string word);
   longint value;
   value = -1;
@@ -83,8 +105,15 @@ class bsu_tb_apb_item;
   logic         [11:0] addr;
   logic         [31:0] data;
   logic         [31:0] mask;
+  logic         [ 3:0] strb;
   logic                err;
   string               origin;
+
+  // Access placed on a beat: its access phase is the cycle in which beat
+  // anchor_beat of head anchor_head is accepted, and it starts exactly then.
+  bit                  anchored;
+  int                  anchor_head;
+  longint              anchor_beat;
 endclass
 
 class bsu_tb_beat_list;
@@ -150,35 +179,48 @@ class bsu_tb_epoch;
   endfunction
 endclass
 
-class bsu_tb_scene;
-  string       dir;
-  int          num_heads;
-  int          max_cols;
-  int          echoes;
-  int          radius;
-
-  // control.txt
-  longint      watchdog;
-  bit          drops;
-  bit          latency;
-  bit          has_reset;
-  longint      reset_cycle;
-  int          reset_length;
-
-  // sink.txt
-  sink_kind_e  sink_kind;
-  int          sink_percent;
-  int unsigned sink_seed;
+class bsu_tb_sink_pattern;
+  sink_kind_e  kind;
+  int          percent;
+  int unsigned seed;
   longint      stall_from;
   longint      stall_to;
+endclass
 
-  bsu_tb_epoch epochs       [2];
-  bit          has_sync;
+class bsu_tb_scene;
+  string              dir;
+  int                 num_heads;
+  int                 max_cols;
+  int                 echoes;
+  int                 radius;
+
+  // control.txt; reset k is asserted in epoch k
+  longint             watchdog;
+  bit                 drops;
+  bit                 latency;
+  int                 poll_period;
+  int                 resets;
+  longint             reset_cycle       [MAX_EPOCHS];
+  int                 reset_length      [MAX_EPOCHS];
+
+  // sink.txt, one pattern per epoch or one for all
+  bsu_tb_sink_pattern sinks             [$];
+
+  bsu_tb_epoch        epochs            [MAX_EPOCHS];
+  int                 last_sync_epoch;
 
   function new(string dir);
-    this.dir  = dir;
-    epochs[0] = new;
-    epochs[1] = new;
+    this.dir    = dir;
+    poll_period = POLL_PERIOD;
+    foreach (epochs[e]) epochs[e] = new;
+  endfunction
+
+  function int epoch_count();
+    return resets + 1;
+  endfunction
+
+  function bsu_tb_sink_pattern sink(int epoch);
+    return sinks[epoch < sinks.size() ? epoch : sinks.size() - 1];
   endfunction
 
   function bit load(int num_heads, int max_cols, int echoes, int radius);
@@ -195,14 +237,49 @@ class bsu_tb_scene;
       load_records(h);
       load_stats(h);
     end
-    if (has_sync && !has_reset) report_error("scene has SYNC lines but control.txt has no reset");
-    if (watchdog == 0)
-      watchdog = 4 * (epochs[0].span(
-          num_heads
-      ) + epochs[1].span(
-          num_heads
-      )) + 4 * reset_cycle + 200_000;
+    if (last_sync_epoch > resets)
+      report_error($sformatf(
+                   "scene files have %0d SYNC lines but control.txt has %0d reset lines",
+                   last_sync_epoch,
+                   resets
+                   ));
+    if (sinks.size() > 1 && sinks.size() != epoch_count())
+      report_error($sformatf(
+                   "sink.txt has %0d patterns for %0d epochs", sinks.size(), epoch_count()));
+    for (int e = 0; e < epoch_count(); e++) place_anchors(e);
+    if (watchdog == 0) begin
+      watchdog = 200_000;
+      for (int e = 0; e < epoch_count(); e++) begin
+        watchdog += 4 * epochs[e].span(num_heads);
+        if (e < resets) watchdog += 4 * reset_cycle[e];
+      end
+    end
     return error_count == 0;
+  endfunction
+
+  // Beat-anchored accesses start in the cycle before the beat, which is
+  // known in advance because the block never holds a beat back.
+  local function void place_anchors(int epoch);
+    bsu_tb_beat_list beats;
+    bsu_tb_apb_item item;
+    longint beat_cycle;
+    foreach (epochs[epoch].apb[i]) begin
+      item = epochs[epoch].apb[i];
+      if (!item.anchored) continue;
+      if (item.anchor_head >= num_heads) begin
+        report_error({item.origin, ": beat anchor names a head outside the build"});
+        continue;
+      end
+      beats = epochs[epoch].beats[item.anchor_head];
+      if (item.anchor_beat >= beats.gap.size()) begin
+        report_error({item.origin, ": beat anchor past the end of the head's list"});
+        continue;
+      end
+      beat_cycle = item.anchor_beat;
+      for (longint b = 0; b <= item.anchor_beat; b++) beat_cycle += longint'(beats.gap[b]);
+      if (beat_cycle < 1) report_error({item.origin, ": beat anchor on a beat in cycle 0"});
+      item.cycle = beat_cycle - 1;
+    end
   endfunction
 
   local function bit load_build();
@@ -254,11 +331,13 @@ class bsu_tb_scene;
       if (words[0] == "watchdog" && words.size() == 2) watchdog = decimal(words[1]);
       else if (words[0] == "drops" && words.size() == 2) drops = decimal(words[1]) != 0;
       else if (words[0] == "latency" && words.size() == 2) latency = decimal(words[1]) != 0;
-      else if (words[0] == "reset" && words.size() == 3 && !has_reset) begin
-        has_reset    = 1;
-        reset_cycle  = decimal(words[1]);
-        reset_length = int'(decimal(words[2]));
-        if (reset_length < 1) reset_length = 1;
+      else if (words[0] == "poll" && words.size() == 2 && decimal(words[1]) > 0)
+        poll_period = int'(decimal(words[1]));
+      else if (words[0] == "reset" && words.size() == 3 && resets < MAX_EPOCHS - 1) begin
+        reset_cycle[resets]  = decimal(words[1]);
+        reset_length[resets] = int'(decimal(words[2]));
+        if (reset_length[resets] < 1) reset_length[resets] = 1;
+        resets++;
       end else report_error({reader.where(), ": unsupported control line '", line, "'"});
     end
     reader.close();
@@ -266,6 +345,7 @@ class bsu_tb_scene;
 
   local function void load_sink();
     bsu_tb_reader reader;
+    bsu_tb_sink_pattern pattern;
     string line;
     string words[$];
     reader = new({dir, "/sink.txt"});
@@ -273,30 +353,41 @@ class bsu_tb_scene;
       report_error({"scene file missing: ", reader.path});
       return;
     end
-    if (!reader.next(line)) begin
-      report_error({reader.where(), ": empty sink pattern"});
-      return;
+    while (reader.next(
+        line
+    )) begin
+      if (line == "SYNC") continue;
+      split(line, words);
+      pattern = new;
+      if (words[0] == "always" && words.size() == 1) pattern.kind = SINK_ALWAYS;
+      else if (words[0] == "random" && words.size() == 3) begin
+        pattern.kind    = SINK_RANDOM;
+        pattern.percent = int'(decimal(words[1]));
+        pattern.seed    = 32'(decimal(words[2]));
+      end else if (words[0] == "stall" && words.size() == 3) begin
+        pattern.kind       = SINK_STALL;
+        pattern.stall_from = signed_decimal(words[1]);
+        pattern.stall_to   = signed_decimal(words[2]);
+      end else begin
+        report_error({reader.where(), ": unsupported sink pattern '", line, "'"});
+        continue;
+      end
+      sinks.push_back(pattern);
     end
-    split(line, words);
-    if (words[0] == "always" && words.size() == 1) sink_kind = SINK_ALWAYS;
-    else if (words[0] == "random" && words.size() == 3) begin
-      sink_kind    = SINK_RANDOM;
-      sink_percent = int'(decimal(words[1]));
-      sink_seed    = 32'(decimal(words[2]));
-    end else if (words[0] == "stall" && words.size() == 3) begin
-      sink_kind  = SINK_STALL;
-      stall_from = decimal(words[1]);
-      stall_to   = decimal(words[2]);
-    end else report_error({reader.where(), ": unsupported sink pattern '", line, "'"});
+    if (sinks.size() == 0) begin
+      report_error({reader.where(), ": empty sink pattern"});
+      pattern = new;
+      sinks.push_back(pattern);
+    end
     reader.close();
   endfunction
 
   // Returns 1 and moves to the next epoch on a SYNC line
   local function bit sync_line(bsu_tb_reader reader, string line, ref int epoch);
     if (line != "SYNC") return 0;
-    if (epoch == 1) report_error({reader.where(), ": second SYNC"});
-    epoch    = 1;
-    has_sync = 1;
+    if (epoch == MAX_EPOCHS - 1) report_error({reader.where(), ": too many SYNC lines"});
+    else epoch++;
+    if (epoch > last_sync_epoch) last_sync_epoch = epoch;
     return 1;
   endfunction
 
@@ -304,11 +395,10 @@ class bsu_tb_scene;
     bsu_tb_reader reader;
     bsu_tb_apb_item item;
     string line;
-    string kind;
-    logic [63:0] cycle;
-    logic [31:0] addr;
+    string words[$];
+    logic [63:0] value;
     int epoch;
-    int count;
+    bit ok;
     epoch  = 0;
     reader = new({dir, "/apb.txt"});
     if (!reader.found()) begin
@@ -319,35 +409,75 @@ class bsu_tb_scene;
         line
     )) begin
       if (sync_line(reader, line, epoch)) continue;
+      split(line, words);
       item        = new;
       item.origin = reader.where();
       item.mask   = '1;
       item.data   = '0;
-      kind        = "";
-      count       = $sscanf(line, "%s", kind);
-      if (kind == "W") begin
-        item.kind = ACCESS_WRITE;
-        count     = $sscanf(line, "%s %h %h %h %h", kind, cycle, addr, item.data, item.err);
-        count     = count == 5 ? 1 : 0;
-      end else if (kind == "R") begin
-        item.kind = ACCESS_READ;
-        count =
-            $sscanf(line, "%s %h %h %h %h %h", kind, cycle, addr, item.data, item.mask, item.err);
-        count = count == 6 ? 1 : 0;
-      end else if (kind == "IRQ") begin
-        item.kind = ACCESS_IRQ;
-        count     = $sscanf(line, "%s %h", kind, cycle);
-        count     = count == 2 ? 1 : 0;
-      end else count = 0;
-      if (count == 0) begin
+      item.strb   = 4'hf;
+      ok          = 1;
+      case (words[0])
+        "W", "WB": begin
+          item.kind = ACCESS_WRITE;
+          ok = words.size() == (words[0] == "W" ? 5 : 6) ||
+              words.size() == (words[0] == "W" ? 6 : 7);
+          if (ok) begin
+            ok = access_fields(item, words, words[0] == "WB");
+            if (words.size() == (words[0] == "W" ? 6 : 7)) begin
+              ok &= hex(words[words.size()-1], 4, value);
+              item.strb = value[3:0];
+            end
+          end
+        end
+        "R", "RB": begin
+          item.kind = ACCESS_READ;
+          ok = words.size() == (words[0] == "R" ? 6 : 7);
+          if (ok) ok = access_fields(item, words, words[0] == "RB");
+        end
+        "IRQ": begin
+          item.kind = ACCESS_IRQ;
+          ok        = words.size() == 2 && hex(words[1], 64, item.cycle);
+        end
+        default: ok = 0;
+      endcase
+      if (!ok) begin
         report_error({reader.where(), ": cannot parse '", line, "'"});
         continue;
       end
-      item.cycle = longint'(cycle);
-      item.addr  = addr[11:0];
       epochs[epoch].apb.push_back(item);
     end
     reader.close();
+  endfunction
+
+  // Cycle or beat anchor, address, data, then mask for reads, then err
+  local function bit access_fields(bsu_tb_apb_item item, string words[$], bit anchored);
+    int field;
+    logic [63:0] value;
+    field = 1;
+    item.anchored = anchored;
+    if (anchored) begin
+      item.anchor_head = int'(decimal(words[1]));
+      item.anchor_beat = decimal(words[2]);
+      if (item.anchor_head < 0 || item.anchor_beat < 0) return 0;
+      field = 3;
+    end else begin
+      if (!hex(words[1], 64, value)) return 0;
+      item.cycle = longint'(value);
+      field = 2;
+    end
+    if (!hex(words[field], 12, value)) return 0;
+    item.addr = value[11:0];
+    if (!hex(words[field+1], 32, value)) return 0;
+    item.data = value[31:0];
+    field += 2;
+    if (item.kind == ACCESS_READ) begin
+      if (!hex(words[field], 32, value)) return 0;
+      item.mask = value[31:0];
+      field++;
+    end
+    if (words[field] != "0" && words[field] != "1") return 0;
+    item.err = words[field] == "1";
+    return 1;
   endfunction
 
   local function void load_beats(int head);

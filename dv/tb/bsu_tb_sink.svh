@@ -1,18 +1,22 @@
 // Egress ready pattern
 
 class bsu_tb_sink;
-  sink_kind_e  kind;
-  int          percent;
-  int unsigned state;
-  longint      stall_from;
-  longint      stall_to;
+  bsu_tb_scene        scene;
+  bsu_tb_sink_pattern pattern;
+  int unsigned        state;
 
   function new(bsu_tb_scene scene);
-    kind       = scene.sink_kind;
-    percent    = scene.sink_percent;
-    stall_from = scene.stall_from;
-    stall_to   = scene.stall_to;
-    state      = scene.sink_seed != 0 ? scene.sink_seed : 32'h2545_f491;
+    this.scene = scene;
+    select(0);
+  endfunction
+
+  // A scene with one pattern keeps it, and its random draws, for every epoch
+  function void select(int epoch);
+    bsu_tb_sink_pattern next;
+    next = scene.sink(epoch);
+    if (next == pattern) return;
+    pattern = next;
+    state   = pattern.seed != 0 ? pattern.seed : 32'h2545_f491;
   endfunction
 
   // xorshift32, so both simulators draw the same pattern
@@ -24,9 +28,9 @@ class bsu_tb_sink;
   endfunction
 
   function logic ready(longint cycle);
-    case (kind)
-      SINK_RANDOM: return (draw() % 100) < percent;
-      SINK_STALL:  return cycle < stall_from || cycle > stall_to;
+    case (pattern.kind)
+      SINK_RANDOM: return (draw() % 100) < pattern.percent;
+      SINK_STALL:  return cycle < pattern.stall_from || cycle > pattern.stall_to;
       default:     return 1;
     endcase
   endfunction

@@ -13,6 +13,7 @@ class bsu_tb_stats_checker;
   bsu_tb_apb_driver        apb;
   bsu_tb_scoreboard        board;
   int                      num_heads;
+  int                      poll_period;
   bit                      streaming       [MAX_HEADS];
   bsu_tb_stats_list        lines           [MAX_HEADS];
 
@@ -33,8 +34,9 @@ class bsu_tb_stats_checker;
   bit                      final_done;
   logic             [31:0] drop_total      [MAX_HEADS];
 
-  function new(int num_heads, bsu_tb_apb_driver apb, bsu_tb_scoreboard board);
-    this.num_heads = num_heads;
+  function new(int num_heads, bsu_tb_apb_driver apb, bsu_tb_scoreboard board, int poll_period);
+    this.num_heads   = num_heads;
+    this.poll_period = poll_period;
     this.apb       = apb;
     this.board     = board;
     for (int h = 0; h < MAX_HEADS; h++) lines[h] = new;
@@ -47,7 +49,7 @@ class bsu_tb_stats_checker;
       seen[h]      = 0;
     end
     state           = POLL_IDLE;
-    next_poll       = cycle + longint'(POLL_PERIOD);
+    next_poll       = cycle + longint'(poll_period);
     final_requested = 0;
     final_polled    = 0;
     final_done      = 0;
@@ -117,7 +119,7 @@ class bsu_tb_stats_checker;
           issue_counts(1);
           if (state == POLL_IDLE) issue_totals();
         end else if (cycle >= next_poll) begin
-          next_poll = cycle + longint'(POLL_PERIOD);
+          next_poll = cycle + longint'(poll_period);
           issue_counts(0);
         end
       end
@@ -125,7 +127,7 @@ class bsu_tb_stats_checker;
         if (!apb.reads_done()) return;
         data = apb.read_data;
         apb.release_reads();
-        next_poll = cycle + longint'(POLL_PERIOD);
+        next_poll = cycle + longint'(poll_period);
         changed.delete();
         foreach (count_heads[i])
         if (data[i][15:0] !== 16'(seen[count_heads[i]])) changed.push_back(count_heads[i]);

@@ -99,6 +99,7 @@ class HeadIngress:
         self.records = []
         self.stats = []
         self.beats_since_disable = None
+        self.admission = None
         self.fifo = FifoFill(build)
         self.cycle = None
         # Pixel indices that may have found the FIFO full, while the overflow
@@ -257,6 +258,12 @@ class HeadIngress:
         frame = self.frame
         result = score_frame(self.build, self.head, frame.config, frame.pixels,
                              complete=cause == 0, vectorized=self.vectorized)
+        if self.admission is not None:
+            stats = result.stats
+            stats.admitted, stats.drop_ghost, stats.drop_pixel = \
+                self.admission.admit(self.head, result.records)
+            self.regs.count_drops(self.head,
+                                  stats.drop_ghost + stats.drop_pixel)
         self.records += result.records
         self.stats.append((int(cause != 0), cause, result.stats))
         self.regs.publish(self.head, result.stats, cause)

@@ -130,6 +130,8 @@ class FrameStats:
     ghosts_removed: int = 0
     admitted: int = 0
     drop_abort: int = 0
+    drop_ghost: int = 0
+    drop_pixel: int = 0
 
 
 @dataclass
@@ -140,6 +142,7 @@ class HeadRegs:
     egress_weight: int = 1
     pool_share: int = 0
     discarded: int = 0
+    drop_total: int = 0
     errors: list = field(default_factory=lambda: [0] * 7)
     frame_count: int = 0
     last_aborted: int = 0
@@ -232,11 +235,13 @@ class RegisterFile:
             return data <= 13
         return True
 
-    def access_kind(self, write, addr):
+    def access_kind(self, write, addr, strobes=0xF):
         """What the access depends on or changes, as (kind, head)."""
         where = self.decode(addr)
         if where is None:
             return STATIC, None
+        if write and strobes != 0xF:
+            return STATIC, where[0]
         head, offset = where
         if head is None:
             if offset == IRQ_STATUS:
@@ -258,10 +263,10 @@ class RegisterFile:
         return STATIC, head
 
     # Accesses
-    def write(self, addr, data):
-        """Apply a write with all strobes set; returns pslverr."""
+    def write(self, addr, data, strobes=0xF):
+        """Apply a write; returns pslverr."""
         where = self.decode(addr)
-        if where is None:
+        if where is None or strobes != 0xF:
             return 1
         head, offset = where
         if head is None:
@@ -327,7 +332,7 @@ class RegisterFile:
             SCHED_WEIGHT: regs.sched_weight,
             EGRESS_WEIGHT: regs.egress_weight,
             POOL_SHARE: regs.pool_share,
-            DROP_TOTAL: 0,
+            DROP_TOTAL: regs.drop_total,
             FRAME_COUNT: (regs.frame_count | regs.last_aborted << 16
                           | regs.last_cause << 17),
             ST_ECHOES_IN: stats.echoes_in,
@@ -335,8 +340,8 @@ class RegisterFile:
             ST_GHOSTS_FLAGGED: stats.ghosts_flagged,
             ST_GHOSTS_REMOVED: stats.ghosts_removed,
             ST_ADMITTED: stats.admitted,
-            ST_DROP_GHOST: 0,
-            ST_DROP_PIXEL: 0,
+            ST_DROP_GHOST: stats.drop_ghost,
+            ST_DROP_PIXEL: stats.drop_pixel,
             ST_DROP_ABORT: stats.drop_abort,
         }[offset]
         return value, 0
@@ -370,8 +375,16 @@ class RegisterFile:
         regs.last_cause = cause
         regs.stats = FrameStats(*(min(STAT_LIMIT, value) for value in (
             stats.echoes_in, stats.sat_pixels, stats.ghosts_flagged,
-            stats.ghosts_removed, stats.admitted, stats.drop_abort)))
+            stats.ghosts_removed, stats.admitted, stats.drop_abort,
+            stats.drop_ghost, stats.drop_pixel)))
         self.irq_status |= 1 << head
+
+    def count_drops(self, head, records):
+        if records:
+            regs = self.heads[head]
+            regs.drop_total = saturating_add(regs.drop_total, records,
+                                             COUNT_LIMIT)
+            self.irq_status |= 1 << (8 + head)
 
     def irq(self):
         return int(self.irq_status & self.irq_enable != 0)

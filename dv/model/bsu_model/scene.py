@@ -11,6 +11,9 @@ class SceneError(Exception):
     """A scene that the testbench could not replay deterministically."""
 
 
+ALL_STROBES = 0xF
+
+
 @dataclass
 class Access:
     kind: str
@@ -20,12 +23,22 @@ class Access:
     mask: int = 0xFFFFFFFF
     err: int = None
     optional: bool = False
+    strobes: int = ALL_STROBES
+    # (head, beat number): a write whose access phase is the cycle in which
+    # that beat of the epoch is accepted. cycle is then its setup cycle.
+    anchor: tuple = None
 
     def line(self):
         if self.kind == "IRQ":
             return f"IRQ {self.cycle:x}"
         if self.kind == "W":
-            return f"W {self.cycle:x} {self.addr:03x} {self.data:08x} {self.err}"
+            strobes = "" if self.strobes == ALL_STROBES else f" {self.strobes:x}"
+            if self.anchor is not None:
+                head, beat = self.anchor
+                return (f"WB {head} {beat} {self.addr:03x} {self.data:08x} "
+                        f"{self.err}{strobes}")
+            return (f"W {self.cycle:x} {self.addr:03x} {self.data:08x} "
+                    f"{self.err}{strobes}")
         return (f"R {self.cycle:x} {self.addr:03x} {self.data & self.mask:08x} "
                 f"{self.mask:08x} {self.err}")
 
@@ -61,18 +74,34 @@ class Scene:
     name: str
     build: Build
     epochs: list
-    sink: str = "always"
+    # One ready pattern, or a list with one per epoch
+    sink: object = "always"
     drops: bool = False
     # Heads that must lose nothing although the scene allows drops. Their
     # drop counters are read back, which the testbench compares with zero.
     lossless_heads: tuple = ()
     latency: bool = False
-    reset: tuple = None
+    # (cycle, length) of the reset in the first epoch, or a list of them,
+    # one per epoch but the last
+    reset: object = None
     watchdog: int = 0
+    poll: int = 0
     labels: list = field(default_factory=list)
     # Filled in by the model, per head and per epoch
     records: list = None
     stats: list = None
+
+
+def resets_of(scene):
+    if not scene.reset:
+        return []
+    return list(scene.reset) if isinstance(scene.reset, list) else [scene.reset]
+
+
+def sink_of(scene, epoch):
+    if isinstance(scene.sink, list):
+        return scene.sink[min(epoch, len(scene.sink) - 1)]
+    return scene.sink
 
 
 def _write_lines(path, lines):
@@ -94,7 +123,9 @@ def write_scene(scene, folder):
     os.makedirs(folder, exist_ok=True)
     build = scene.build
     _write_lines(os.path.join(folder, "build.txt"), [build.line()])
-    _write_lines(os.path.join(folder, "sink.txt"), [scene.sink])
+    sinks = scene.sink if isinstance(scene.sink, list) else [scene.sink]
+    _write_lines(os.path.join(folder, "sink.txt"),
+                 _with_sync([[sink] for sink in sinks]))
     _write_lines(os.path.join(folder, "apb.txt"), _with_sync(
         [[access.line() for access in epoch.apb] for epoch in scene.epochs]))
     for head in range(build.num_heads):
@@ -113,8 +144,10 @@ def write_scene(scene, folder):
         control.append("drops 1")
     if scene.latency:
         control.append("latency 1")
-    if scene.reset:
-        control.append(f"reset {scene.reset[0]} {scene.reset[1]}")
+    for cycle, length in resets_of(scene):
+        control.append(f"reset {cycle} {length}")
+    if scene.poll:
+        control.append(f"poll {scene.poll}")
     _write_lines(os.path.join(folder, "control.txt"), control)
 
     if scene.labels:
@@ -152,7 +185,9 @@ def read_scene(folder):
     name = os.path.basename(os.path.normpath(folder))
     build = Build(*(int(value) for value in
                     _read_lines(os.path.join(folder, "build.txt"))[0]))
-    sink = " ".join(_read_lines(os.path.join(folder, "sink.txt"))[0])
+    sinks = [" ".join(row) for row in
+             _read_lines(os.path.join(folder, "sink.txt")) if row != ["SYNC"]]
+    sink = sinks[0] if len(sinks) == 1 else sinks
 
     apb_parts = _split_sync(_read_lines(os.path.join(folder, "apb.txt")))
     head_parts = [_split_sync(_read_lines(os.path.join(folder, f"head{h}.txt")))
@@ -166,7 +201,15 @@ def read_scene(folder):
                 apb.append(Access("IRQ", int(row[1], 16)))
             elif row[0] == "W":
                 apb.append(Access("W", int(row[1], 16), int(row[2], 16),
-                                  int(row[3], 16), err=int(row[4])))
+                                  int(row[3], 16), err=int(row[4]),
+                                  strobes=int(row[5], 16) if len(row) > 5
+                                  else ALL_STROBES))
+            elif row[0] == "WB":
+                apb.append(Access("W", 0, int(row[3], 16), int(row[4], 16),
+                                  err=int(row[5]),
+                                  strobes=int(row[6], 16) if len(row) > 6
+                                  else ALL_STROBES,
+                                  anchor=(int(row[1]), int(row[2]))))
             else:
                 apb.append(Access("R", int(row[1], 16), int(row[2], 16),
                                   int(row[3], 16), int(row[4], 16),
@@ -179,6 +222,7 @@ def read_scene(folder):
         epochs.append(Epoch(heads, apb))
 
     scene = Scene(name, build, epochs, sink=sink)
+    resets = []
     for row in _read_lines(os.path.join(folder, "control.txt")):
         if row[0] == "watchdog":
             scene.watchdog = int(row[1])
@@ -187,7 +231,11 @@ def read_scene(folder):
         elif row[0] == "latency":
             scene.latency = row[1] == "1"
         elif row[0] == "reset":
-            scene.reset = (int(row[1]), int(row[2]))
+            resets.append((int(row[1]), int(row[2])))
+        elif row[0] == "poll":
+            scene.poll = int(row[1])
+    if resets:
+        scene.reset = resets[0] if len(resets) == 1 else resets
 
     # A drop scene that reads a head's DROP_TOTAL expects that head to lose
     # nothing, so the model may answer the read.

@@ -43,6 +43,14 @@ SCENES = {
     "random_multihead_wide": partial(random_multihead.build_random_multihead,
                                      wide=True),
     "flush_narrow": random_multihead.build_flush_narrow,
+    "error_matrix": matrix.build_error_matrix,
+    "reconfig_b2b": matrix.build_reconfig_b2b,
+    "truncate_rows": matrix.build_truncate_rows,
+    "enable_toggle": matrix.build_enable_toggle,
+    "commit_race": matrix.build_commit_race,
+    "ghost_last": matrix.build_ghost_last,
+    "ghost_drop": matrix.build_ghost_drop,
+    "reset_matrix": matrix.build_reset_matrix,
 }
 
 

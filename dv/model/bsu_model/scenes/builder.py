@@ -7,7 +7,7 @@ from .. import regs
 from ..build import KERNEL_ENTRIES, kernel_offset
 from ..config import Config
 from ..fields import FRAME_START, LINE_END, PIXEL_END, PLACEHOLDER
-from ..model import FOREVER, GUARD_CYCLES, apb_windows, run_scene
+from ..model import FOREVER, GUARD_CYCLES, apb_windows, beat_cycles, run_scene
 from ..scene import Access, Beat, Epoch, Label, Scene, SceneError
 
 ENGINE_LOAD = 0.85
@@ -53,6 +53,10 @@ class SceneBuilder:
         self.lossless_heads = ()
         self.latency = False
         self.reset = None
+        self.resets = []
+        self.sinks = []
+        self.poll = 0
+        self.extra_reads = []
         self.labels = []
         self.finished_epochs = []
         self.frame_numbers = [0] * build.num_heads
@@ -75,8 +79,26 @@ class SceneBuilder:
         return self.apb_cycle() if cycle is None else max(cycle,
                                                           self.apb_cycle())
 
-    def write(self, addr, data, cycle=None):
-        self.apb.append(Access("W", self._cycle(cycle), addr, data))
+    def write(self, addr, data, cycle=None, strobes=0xF):
+        self.apb.append(Access("W", self._cycle(cycle), addr, data,
+                               strobes=strobes))
+
+    def write_on_beat(self, head, beat, addr, data):
+        """Write whose access phase is the cycle in which the beat is taken.
+
+        beat numbers the head's beats in this epoch from 0.
+        """
+        cycle = beat_cycles(self.streams[head].beats)[beat] - 1
+        access = Access("W", cycle, addr, data, anchor=(head, beat))
+        if self.apb and cycle < self.apb_cycle():
+            raise SceneError("a write placed on a beat must follow the "
+                             "writes before it")
+        self.apb.append(access)
+        apb_windows(self.apb)
+
+    def next_beat(self, head):
+        """Number of the head's next beat in this epoch."""
+        return len(self.streams[head].beats)
 
     def read(self, addr, cycle=None, mask=0xFFFFFFFF, optional=False):
         self.apb.append(Access("R", self._cycle(cycle), addr, mask=mask,
@@ -178,23 +200,27 @@ class SceneBuilder:
         stream.next_pixel = (stream.next_pixel if on_time else start) + interval
 
     def frame(self, head, grid, line_blank=0, frame_blank=0, labels=None,
-              after_row=None, rows=None, tight=False):
+              after_row=None, rows=None, tight=False, on_start=None):
         """A frame from grid[row][col], a list of Echo per pixel.
 
         after_row is called with each finished row number, and rows can
         stop the frame early (the rest is left to the caller). A tight frame
-        starts in the cycle after the previous beat.
+        starts in the cycle after the previous beat. on_start is called with
+        the number of the frame-start beat once pixel (0, 0) is placed.
         """
         cols = len(grid[0])
         if tight:
             stream = self.streams[head]
             stream.next_pixel = stream.last + 1
         rows = len(grid) if rows is None else rows
+        first_beat = self.next_beat(head)
         for row in range(rows):
             for col in range(cols):
                 tuser = PIXEL_END | (LINE_END if col == cols - 1 else 0)
                 self.pixel(head, grid[row][col], tuser,
                            frame_start=row == 0 and col == 0)
+                if row == 0 and col == 0 and on_start is not None:
+                    on_start(first_beat)
             blank = line_blank() if callable(line_blank) else line_blank
             self.idle(head, blank)
             if after_row is not None:
@@ -222,8 +248,14 @@ class SceneBuilder:
 
     # Epochs and finishing
     def reset_at(self, cycle, length=4):
-        """Reset at a fixed cycle; stimulus past it is dropped by drivers."""
-        self.reset = (cycle, length)
+        """Reset at a fixed cycle; stimulus past it is dropped by drivers.
+
+        The ready pattern in force until then belongs to the epoch that ends.
+        """
+        self.resets.append((cycle, length))
+        self.reset = self.resets[0] if len(self.resets) == 1 else \
+            list(self.resets)
+        self.sinks.append(self.sink)
         self.finished_epochs.append(
             Epoch([stream.beats for stream in self.streams], self.apb))
         self._new_epoch()
@@ -245,16 +277,20 @@ class SceneBuilder:
                 self.read(regs.head_address(head, offset), mask=0xFFFF)
             if not self.drops or head in self.lossless_heads:
                 self.read(regs.head_address(head, regs.DROP_TOTAL))
+        for addr, mask in self.extra_reads:
+            self.read(addr, mask=mask)
 
     def finish(self):
         """Run the model, place the final reads and return the Scene."""
         epochs = list(self.finished_epochs)
         epochs.append(Epoch([stream.beats for stream in self.streams],
                             self.apb))
-        scene = Scene(self.name, self.build, epochs, sink=self.sink,
+        sinks = self.sinks + [self.sink]
+        sink = self.sink if len(set(sinks)) == 1 else sinks
+        scene = Scene(self.name, self.build, epochs, sink=sink,
                       drops=self.drops, latency=self.latency,
                       lossless_heads=self.lossless_heads,
-                      reset=self.reset, labels=self.labels)
+                      reset=self.reset, labels=self.labels, poll=self.poll)
         # The final reads need the settle cycle, which needs a model run.
         settle = run_scene(scene)
         self.apb = scene.epochs[-1].apb
@@ -266,8 +302,8 @@ class SceneBuilder:
 
         ends = [end for _, end in apb_windows(self.apb) if end < FOREVER]
         total = max(ends + [settle]) + 10 * len(self.apb)
-        if self.reset:
-            total += self.reset[0] + self.reset[1] + 2
+        for cycle, length in self.resets:
+            total += cycle + length + 2
         scene.watchdog = 2 * total + 20000
         return scene
 
