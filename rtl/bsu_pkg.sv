@@ -57,11 +57,11 @@ package bsu_pkg;
 
   // Ingress beat, tdata[31:0]
   typedef struct packed {
-    logic                   valid;
-    logic                   pileup;
-    logic [WIDTH_W-1:0]     width;
-    logic [AMP_W-1:0]       amp;
-    logic [RANGE_W-1:0]     range;
+    logic               valid;
+    logic               pileup;
+    logic [WIDTH_W-1:0] width;
+    logic [AMP_W-1:0]   amp;
+    logic [RANGE_W-1:0] range;
   } echo_t;
 
   typedef struct packed {
@@ -154,14 +154,14 @@ package bsu_pkg;
 
   // Frame bank fields, read downstream of the classifier by frame parity
   typedef struct packed {
-    geom_t                                     geom;
-    mode_e                                     mode;
-    logic [KERNEL_ENTRIES-1:0][COEF_W-1:0]     kernel;
-    logic [WTABLE_ENTRIES-1:0][COEF_W-1:0]     wtable;
-    logic [TMIN_W-1:0]                         t_min;
-    logic [MARGIN_W-1:0]                       margin;
-    logic [RANGE_W-1:0]                        range_gate;
-    logic [WSHIFT_W-1:0]                       w_shift;
+    geom_t                                 geom;
+    mode_e                                 mode;
+    logic [KERNEL_ENTRIES-1:0][COEF_W-1:0] kernel;
+    logic [WTABLE_ENTRIES-1:0][COEF_W-1:0] wtable;
+    logic [TMIN_W-1:0]                     t_min;
+    logic [MARGIN_W-1:0]                   margin;
+    logic [RANGE_W-1:0]                    range_gate;
+    logic [WSHIFT_W-1:0]                   w_shift;
   } bank_cfg_t;
 
   // Live per-head controls
@@ -227,16 +227,16 @@ package bsu_pkg;
 
   // Scheduler to scorer, one phase of one echo a cycle
   typedef struct packed {
-    logic                      valid;
-    logic [HEAD_W-1:0]         head;
-    logic                      parity;
-    phase_e                    phase;
-    logic [ECHO_IDX_W-1:0]     echo_index;
-    logic                      last_echo;
-    logic [ROW_W-1:0]          row;
-    logic [COL_W-1:0]          col;
-    center_word_t              center;
-    summary_t [LANES-1:0]      lanes;
+    logic                  valid;
+    logic [HEAD_W-1:0]     head;
+    logic                  parity;
+    phase_e                phase;
+    logic [ECHO_IDX_W-1:0] echo_index;
+    logic                  last_echo;
+    logic [ROW_W-1:0]      row;
+    logic [COL_W-1:0]      col;
+    center_word_t          center;
+    summary_t [LANES-1:0]  lanes;
   } issue_t;
 
   // Scorer to egress
@@ -251,9 +251,9 @@ package bsu_pkg;
   // Kernel position of each (phase, lane), raster index over the 5x5 window
   // without its center: k = 5 * (dy + 2) + (dx + 2), less one past the center.
   localparam int unsigned KMAP_R2[3][LANES] = '{
-    '{0, 5, 10, 14, 19, 1, 6, 11},
-    '{15, 20, 2, 7, 16, 21, 3, 8},
-    '{12, 17, 22, 4, 9, 13, 18, 23}
+      '{0, 5, 10, 14, 19, 1, 6, 11},
+      '{15, 20, 2, 7, 16, 21, 3, 8},
+      '{12, 17, 22, 4, 9, 13, 18, 23}
   };
 
   localparam int unsigned KMAP_R1[LANES] = '{6, 7, 8, 11, 12, 15, 16, 17};
@@ -278,7 +278,7 @@ package bsu_pkg;
   // Log2 in eighths of an octave: 8 * msb + the three bits below the leading one
   function automatic logic [8:0] log2_eighths(input logic [FM_W-1:0] value);
     int unsigned msb;
-    logic [2:0]  frac;
+    logic [2:0] frac;
     msb  = 0;
     frac = '0;
     for (int unsigned i = 0; i < FM_W; i++) begin

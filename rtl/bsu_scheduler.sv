@@ -341,7 +341,7 @@ module bsu_scheduler
   localparam int unsigned EARLY_WAIT_W = $clog2(EARLY_WAIT_MAX + 2);
 
   // Cycles each head's final has waited for its first echo
-  logic [NUM_HEADS-1:0][WAIT_W-1:0] final_wait_q;
+  logic [NUM_HEADS-1:0][      WAIT_W-1:0] final_wait_q;
 
   // Early cycles of other heads since each head's early job last issued
   logic [NUM_HEADS-1:0][EARLY_WAIT_W-1:0] early_wait_q;
@@ -390,8 +390,7 @@ module bsu_scheduler
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head_checks
     `BSU_ASSERT(a_final_wait_bound, final_wait_q[h] <= WAIT_W'(FINAL_WAIT_MAX), clk_i, rst_ni)
-    `BSU_ASSERT(a_early_wait_bound, early_wait_q[h] <= EARLY_WAIT_W'(EARLY_WAIT_MAX), clk_i,
-                rst_ni)
+    `BSU_ASSERT(a_early_wait_bound, early_wait_q[h] <= EARLY_WAIT_W'(EARLY_WAIT_MAX), clk_i, rst_ni)
     `BSU_ASSERT(a_eof_room, eof_ready_o[h] |-> eof_room_i[h], clk_i, rst_ni)
     `BSU_ASSERT(a_final_has_echo, final_valid_i[h] |-> (final_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_early_has_echo, early_valid_i[h] |-> (early_echo_mask[h] != '0), clk_i, rst_ni)

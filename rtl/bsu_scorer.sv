@@ -260,14 +260,14 @@ module bsu_scorer
   end
 
   // Logarithms and ghost test
-  logic [AMP_W-1:0] margin_amp;
-  logic             margin_eligible;
-  logic [LOG_W-1:0] log_product_q;
-  logic [LOG_W-1:0] log_amp_q;
-  logic             product_zero_q;
-  logic             covered_q;
-  logic             eligible_q;
-  mode_e            mode_q;
+  logic  [AMP_W-1:0] margin_amp;
+  logic              margin_eligible;
+  logic  [LOG_W-1:0] log_product_q;
+  logic  [LOG_W-1:0] log_amp_q;
+  logic              product_zero_q;
+  logic              covered_q;
+  logic              eligible_q;
+  mode_e             mode_q;
 
   always_comb begin
     margin_amp = stage_tag_q[ST_MARGIN].center.echo.amp;

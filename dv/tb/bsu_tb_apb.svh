@@ -15,37 +15,37 @@ class bsu_tb_apb_driver;
   } reads_state_e;
 
   // Scene list
-  bsu_tb_apb_item        items             [        $];
-  int                    item_index;
-  bit                    drop_total_written[MAX_HEADS];
+  bsu_tb_apb_item           items             [        $];
+  int                       item_index;
+  bit                       drop_total_written[MAX_HEADS];
 
   // Reads of the statistics checker
-  logic           [11:0] read_addr         [        $];
-  logic           [31:0] read_data         [        $];
-  reads_state_e          reads;
+  logic              [11:0] read_addr         [        $];
+  logic              [31:0] read_data         [        $];
+  reads_state_e             reads;
 
   // Head drivers, for accesses placed on a beat
-  bsu_tb_head_driver     heads             [MAX_HEADS];
+  bsu_tb_head_driver        heads             [MAX_HEADS];
 
   // Bus state
-  bus_state_e            state;
-  bit                    internal;
-  bsu_tb_apb_item        current;
-  logic           [11:0] current_addr;
-  int                    access_cycles;
-  longint                setup_cycle;
-  longint                last_end;
-  int                    accesses;
-  int                    delayed;
+  bus_state_e               state;
+  bit                       internal;
+  bsu_tb_apb_item           current;
+  logic              [11:0] current_addr;
+  int                       access_cycles;
+  longint                   setup_cycle;
+  longint                   last_end;
+  int                       accesses;
+  int                       delayed;
 
   // Port values for the next cycle
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic           [11:0] paddr;
-  logic           [31:0] pwdata;
-  logic           [ 3:0] pstrb;
-  logic           [ 2:0] pprot;
+  logic                     psel;
+  logic                     penable;
+  logic                     pwrite;
+  logic              [11:0] paddr;
+  logic              [31:0] pwdata;
+  logic              [ 3:0] pstrb;
+  logic              [ 2:0] pprot;
 
   function new();
     stop();

@@ -254,7 +254,8 @@ class bsu_tb_env;
 
   local function void open_expectations();
     if (epoch < scene.resets)
-      note($sformatf("reset in epoch %0d at cycle %0d not reached", epoch, scene.reset_cycle[epoch]));
+      note($sformatf("reset in epoch %0d at cycle %0d not reached", epoch, scene.reset_cycle[epoch]
+           ));
     for (int h = 0; h < num_heads; h++) begin
       if (!heads[h].done()) note(heads[h].progress());
       if (board.heads[h].next_pixel < board.heads[h].pixels()) note(board.progress(h));

@@ -200,13 +200,13 @@ class bsu_tb_scene;
   bit                 latency;
   int                 poll_period;
   int                 resets;
-  longint             reset_cycle       [MAX_EPOCHS];
-  int                 reset_length      [MAX_EPOCHS];
+  longint             reset_cycle     [MAX_EPOCHS];
+  int                 reset_length    [MAX_EPOCHS];
 
   // sink.txt, one pattern per epoch or one for all
-  bsu_tb_sink_pattern sinks             [$];
+  bsu_tb_sink_pattern sinks           [         $];
 
-  bsu_tb_epoch        epochs            [MAX_EPOCHS];
+  bsu_tb_epoch        epochs          [MAX_EPOCHS];
   int                 last_sync_epoch;
 
   function new(string dir);
@@ -220,7 +220,7 @@ class bsu_tb_scene;
   endfunction
 
   function bsu_tb_sink_pattern sink(int epoch);
-    return sinks[epoch < sinks.size() ? epoch : sinks.size() - 1];
+    return sinks[epoch<sinks.size()?epoch : sinks.size()-1];
   endfunction
 
   function bit load(int num_heads, int max_cols, int echoes, int radius);
@@ -244,8 +244,8 @@ class bsu_tb_scene;
                    resets
                    ));
     if (sinks.size() > 1 && sinks.size() != epoch_count())
-      report_error($sformatf(
-                   "sink.txt has %0d patterns for %0d epochs", sinks.size(), epoch_count()));
+      report_error($sformatf("sink.txt has %0d patterns for %0d epochs", sinks.size(), epoch_count()
+                   ));
     for (int e = 0; e < epoch_count(); e++) place_anchors(e);
     if (watchdog == 0) begin
       watchdog = 200_000;

@@ -194,7 +194,7 @@ class bsu_tb_scoreboard;
                    ));
       return;
     end
-    rec  = record_t'(tdata);
+    rec = record_t'(tdata);
     if (records_file != 0) $fwrite(records_file, "%016h\n", tdata);
     head = int'(rec.head);
     if (trace) $display("[%0d] record head %0d %016h %s", cycle, head, tdata, describe(tdata));

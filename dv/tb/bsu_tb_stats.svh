@@ -37,8 +37,8 @@ class bsu_tb_stats_checker;
   function new(int num_heads, bsu_tb_apb_driver apb, bsu_tb_scoreboard board, int poll_period);
     this.num_heads   = num_heads;
     this.poll_period = poll_period;
-    this.apb       = apb;
-    this.board     = board;
+    this.apb         = apb;
+    this.board       = board;
     for (int h = 0; h < MAX_HEADS; h++) lines[h] = new;
   endfunction
 
