@@ -104,21 +104,18 @@ module bsu_egress_admit_check
     verdict_view_t entry;
     verdict_view_t front;
     // verilator lint_on UNUSEDSIGNAL
-    int unsigned   slot;
 
     front = verdict_view_t'(u_admit.verdict_front);
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       dropped_now[h] = drop_valid[h] ? balance_t'(drop_records[h]) : '0;
       held[h] = (pixel_head == HEAD_W'(h)) ? balance_t'(pixel_records) : '0;
       for (int unsigned i = 0; i < STAGE_DEPTH; i++) begin
-        slot = 32'(u_admit.u_verdicts.read_ptr_q) + i;
-        if (slot >= STAGE_DEPTH) slot -= STAGE_DEPTH;
-        entry = verdict_view_t'(u_admit.u_verdicts.slots_q[slot]);
-        if (i < 32'(u_admit.u_verdicts.count_q) && entry.head == HEAD_W'(h)) begin
+        entry = verdict_view_t'(u_admit.verdict_q[i]);
+        if (i < 32'(u_admit.verdict_count_q) && entry.head == HEAD_W'(h)) begin
           held[h] += balance_t'(entry.kept);
         end
       end
-      if (!u_admit.verdict_empty && front.head == HEAD_W'(h)) begin
+      if (u_admit.verdict_valid && front.head == HEAD_W'(h)) begin
         held[h] -= balance_t'(u_admit.written_q);
       end
     end

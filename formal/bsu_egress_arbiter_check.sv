@@ -13,7 +13,7 @@ module bsu_egress_arbiter_check
     input record_t [NUM_HEADS-1:0]                               fill_rec_i,
     input logic    [NUM_HEADS-1:0][    $clog2(EGRESS_PAGES)-1:0] fill_page_i,
     input logic    [NUM_HEADS-1:0]                               fill_page_end_i,
-    input logic    [NUM_HEADS-1:0][$clog2(EGRESS_RECORDS+3)-1:0] queued_i,
+    input logic    [NUM_HEADS-1:0]                               waiting_i,
     input logic    [NUM_HEADS-1:0][                WEIGHT_W-1:0] egress_weight_i,
     input logic                                                  m_axis_tready_i
 );
@@ -42,7 +42,7 @@ module bsu_egress_arbiter_check
       .fill_rec_i      (fill_rec_i),
       .fill_page_i     (fill_page_i),
       .fill_page_end_i (fill_page_end_i),
-      .queued_i        (queued_i),
+      .waiting_i       (waiting_i),
       .egress_weight_i (egress_weight_i),
       .prefetch_count_o(prefetch_count),
       .active_head_o   (),

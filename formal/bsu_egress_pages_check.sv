@@ -4,6 +4,8 @@ module bsu_egress_pages_check
   import bsu_pkg::*;
 #(
     parameter int unsigned NUM_HEADS      = 2,
+    parameter int unsigned BUFFER_PAGES   = EGRESS_PAGES,
+    parameter int unsigned PAGE_SIZE      = PAGE_RECORDS,
     parameter int unsigned PREFETCH_DEPTH = 4
 ) (
     input logic                               clk_i,
@@ -14,13 +16,14 @@ module bsu_egress_pages_check
     input logic    [           NUM_HEADS-1:0] pop_i,
     input logic    [              HEAD_W-1:0] active_head_i,
     input logic                               free_valid_i,
-    input logic    [$clog2(EGRESS_PAGES)-1:0] free_page_i
+    input logic    [$clog2(BUFFER_PAGES)-1:0] free_page_i
 );
 
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int unsigned QUEUED_W = $clog2(EGRESS_RECORDS + 3);
-  localparam int unsigned SLOT_W = $clog2(PAGE_RECORDS + 1);
-  localparam int unsigned INDEX_W = $clog2(PAGE_RECORDS);
+  localparam int unsigned RECORDS = BUFFER_PAGES * PAGE_SIZE;
+  localparam int unsigned QUEUED_W = $clog2(RECORDS + 3);
+  localparam int unsigned SLOT_W = $clog2(PAGE_SIZE + 1);
+  localparam int unsigned INDEX_W = $clog2(PAGE_SIZE);
   // One spare bit, so that a record counted twice shows as a mismatch
   // instead of wrapping.
   localparam int unsigned BALANCE_W = QUEUED_W + 1;
@@ -37,6 +40,8 @@ module bsu_egress_pages_check
   // these checks leave free.
   bsu_egress_pages #(
       .NUM_HEADS     (NUM_HEADS),
+      .BUFFER_PAGES  (BUFFER_PAGES),
+      .PAGE_SIZE     (PAGE_SIZE),
       .PREFETCH_DEPTH(PREFETCH_DEPTH)
   ) u_pages (
       .clk_i           (clk_i),
@@ -52,7 +57,8 @@ module bsu_egress_pages_check
       .fill_rec_o      (),
       .fill_page_o     (),
       .fill_page_end_o (fill_page_end),
-      .queued_o        (queued)
+      .queued_o        (queued),
+      .waiting_o       ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -92,7 +98,7 @@ module bsu_egress_pages_check
   end
 
   // Records in pages, queued or prefetched. The admission keeps them within
-  // the buffer, which has room for EGRESS_RECORDS.
+  // the buffer, which has room for RECORDS.
   always_comb begin
     stored = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -104,7 +110,7 @@ module bsu_egress_pages_check
     if (!started_q) assume (!rst_ni);
     if (write_valid_i) begin
       assume (32'(write_head_i) < NUM_HEADS);
-      assume (32'(stored) < EGRESS_RECORDS);
+      assume (32'(stored) < RECORDS);
     end
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       if (pop_i[h]) assume (prefetch_count_q[h] != '0);
@@ -131,7 +137,7 @@ module bsu_egress_pages_check
         assert (balance_q[h] == balance_t'(queued[h]));
         if (fill_valid[h]) begin
           assert (32'(prefetch_count_q[h]) < PREFETCH_DEPTH);
-          assert (fill_page_end[h] == (fill_index_q[h] == INDEX_W'(PAGE_RECORDS - 1)));
+          assert (fill_page_end[h] == (fill_index_q[h] == INDEX_W'(PAGE_SIZE - 1)));
         end
       end
     end
@@ -145,7 +151,7 @@ module bsu_egress_pages_check
         cover (u_pages.data_valid_q && u_pages.data_head_q == HEAD_W'(h));
       end
       cover (u_pages.chain_page);
-      cover (u_pages.grant_valid && u_pages.grant_slot == SLOT_W'(PAGE_RECORDS - 1)
+      cover (u_pages.grant_valid && u_pages.grant_slot == SLOT_W'(PAGE_SIZE - 1)
              && !u_pages.grant_last_unread);
     end
   end

@@ -4,10 +4,9 @@ module bsu_egress_pages_data_check
   import bsu_pkg::*;
 #(
     parameter int unsigned NUM_HEADS      = 2,
-    parameter int unsigned PREFETCH_DEPTH = 4,
-    // Written records kept per head for the comparison, more than a bounded
-    // run can write
-    parameter int unsigned DATA_DEPTH     = 24
+    parameter int unsigned BUFFER_PAGES   = EGRESS_PAGES,
+    parameter int unsigned PAGE_SIZE      = PAGE_RECORDS,
+    parameter int unsigned PREFETCH_DEPTH = 4
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -17,13 +16,14 @@ module bsu_egress_pages_data_check
     input logic    [           NUM_HEADS-1:0] pop_i,
     input logic    [              HEAD_W-1:0] active_head_i,
     input logic                               free_valid_i,
-    input logic    [$clog2(EGRESS_PAGES)-1:0] free_page_i
+    input logic    [$clog2(BUFFER_PAGES)-1:0] free_page_i
 );
 
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int unsigned PAGE_W = $clog2(EGRESS_PAGES);
-  localparam int unsigned SLOT_W = $clog2(PAGE_RECORDS + 1);
-  localparam int unsigned DATA_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned PAGE_W = $clog2(BUFFER_PAGES);
+  localparam int unsigned SLOT_W = $clog2(PAGE_SIZE + 1);
+  // Sequence numbers wrap well beyond the records a head can have in flight.
+  localparam int unsigned SEQ_W = $clog2(BUFFER_PAGES * PAGE_SIZE + 2 * PREFETCH_DEPTH) + 1;
   localparam int unsigned RETURN_DEPTH = 4;
   localparam int unsigned RETURN_W = $clog2(RETURN_DEPTH + 1);
 
@@ -42,6 +42,8 @@ module bsu_egress_pages_data_check
   // The queued counts belong to the unbounded check.
   bsu_egress_pages #(
       .NUM_HEADS     (NUM_HEADS),
+      .BUFFER_PAGES  (BUFFER_PAGES),
+      .PAGE_SIZE     (PAGE_SIZE),
       .PREFETCH_DEPTH(PREFETCH_DEPTH)
   ) u_pages (
       .clk_i           (clk_i),
@@ -57,7 +59,8 @@ module bsu_egress_pages_data_check
       .fill_rec_o      (fill_rec),
       .fill_page_o     (fill_page),
       .fill_page_end_o (fill_page_end),
-      .queued_o        ()
+      .queued_o        (),
+      .waiting_o       ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -135,82 +138,86 @@ module bsu_egress_pages_data_check
     end
   end
 
-  // Records written and not yet filled, per head
-  record_t [NUM_HEADS-1:0][DATA_DEPTH-1:0] written_q;
-  logic    [NUM_HEADS-1:0][    DATA_W-1:0] written_count_q;
-  record_t [NUM_HEADS-1:0][DATA_DEPTH-1:0] written;
-  logic    [NUM_HEADS-1:0][    DATA_W-1:0] written_count;
+  // Records are numbered per head in write order, and every bit of a record
+  // follows from its head and number. The buffer never looks inside a record,
+  // so a record lost, repeated, reordered or corrupted in any bit shows as a
+  // fill that differs from the next number of its head.
+  typedef logic [SEQ_W-1:0] seq_t;
 
-  always_comb begin
-    written       = written_q;
-    written_count = written_count_q;
-    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      if (write_valid_i && write_head_i == HEAD_W'(h)) begin
-        written[h][written_count[h]] = write_rec_i;
-        written_count[h] += 1'b1;
-      end
-      if (fill_valid[h]) begin
-        for (int unsigned i = 0; i + 1 < DATA_DEPTH; i++) written[h][i] = written[h][i+1];
-        written_count[h] -= 1'b1;
-      end
+  function automatic record_t tag(input logic [HEAD_W-1:0] head, input seq_t seq);
+    logic [$bits(record_t)-1:0] bits;
+    record_t                    rec;
+    for (int unsigned i = 0; i < $bits(record_t); i++) begin
+      bits[i] = seq[i%SEQ_W] ^ ((i / SEQ_W) % 2 == 1);
     end
-  end
+    rec      = bits;
+    rec.head = head;
+    return rec;
+  endfunction
+
+  seq_t [NUM_HEADS-1:0] written_q;
+  seq_t [NUM_HEADS-1:0] filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q       <= '0;
-      written_count_q <= '0;
+      written_q <= '0;
+      filled_q  <= '0;
     end else begin
-      written_q       <= written;
-      written_count_q <= written_count;
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        if (write_valid_i && write_head_i == HEAD_W'(h)) written_q[h] <= written_q[h] + 1'b1;
+        if (fill_valid[h]) filled_q[h] <= filled_q[h] + 1'b1;
+      end
     end
   end
 
-  // Admission and arbiter contract. A record carries its head, and the fields
-  // the buffer only carries are narrowed to the last bit, the echo index and
-  // two column bits, which still tell every record from its neighbours.
+  // Admission and arbiter contract
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (write_valid_i) begin
-      assume (32'(write_head_i) < NUM_HEADS);
-      assume (write_rec_i.head == write_head_i);
-      assume (write_rec_i.range == '0 && write_rec_i.amp == '0 && write_rec_i.width == '0);
-      assume (!write_rec_i.pileup && !write_rec_i.ghost && write_rec_i.confidence == '0);
-      assume (write_rec_i.row == '0 && write_rec_i.col < COL_W'(4));
-    end
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      if (write_valid_i && write_head_i == HEAD_W'(h)) begin
-        assume (32'(written_count_q[h]) + 1 < DATA_DEPTH);
-      end
+      if (write_valid_i && write_head_i == HEAD_W'(h)) assume (write_rec_i == tag(HEAD_W'(h), written_q[h]));
       if (pop_i[h]) assume (prefetch_count_q[h] != '0);
     end
+    if (write_valid_i) assume (32'(write_head_i) < NUM_HEADS);
     assume ((pop_i & (pop_i - 1'b1)) == '0);
+    // The admission hands out no more pages than the buffer has.
+    if (u_pages.take_page) assume (u_pages.free_count_q != '0);
     if (page_popped) assume (32'(return_count_q) < RETURN_DEPTH);
     if (free_valid_i) assume (return_count_q != '0 && free_page_i == returns_q[0]);
   end
 
-  // A record written with nothing older waiting may be filled at once.
+  // A fill is the head's oldest record not yet filled, written before or in
+  // this cycle.
   always_comb begin
     if (rst_ni) begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (fill_valid[h]) begin
           assert (32'(prefetch_count_q[h]) < PREFETCH_DEPTH);
-          if (written_count_q[h] != '0) begin
-            assert (fill_rec[h] == written_q[h][0]);
-          end else begin
-            assert (write_valid_i && write_head_i == HEAD_W'(h) && fill_rec[h] == write_rec_i);
-          end
+          assert (fill_rec[h] == tag(HEAD_W'(h), filled_q[h]));
+          assert (filled_q[h] != written_q[h] || (write_valid_i && write_head_i == HEAD_W'(h)));
         end
       end
     end
   end
 
-  // Reachability: a page return, and a read that follows a page link
+  // Times each page was taken from the free list, up to three
+  logic [BUFFER_PAGES-1:0][1:0] takes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      takes_q <= '0;
+    end else if (u_pages.take_page && takes_q[u_pages.free_first_q] != 2'd3) begin
+      takes_q[u_pages.free_first_q] <= takes_q[u_pages.free_first_q] + 1'b1;
+    end
+  end
+
+  // Reachability: a page return, a read that follows a page link, and every
+  // page taken a third time, which is its second reuse
   always_comb begin
     if (rst_ni) begin
       cover (free_valid_i);
-      cover (u_pages.grant_valid && u_pages.grant_slot == SLOT_W'(PAGE_RECORDS - 1)
+      cover (u_pages.grant_valid && u_pages.grant_slot == SLOT_W'(PAGE_SIZE - 1)
              && !u_pages.grant_last_unread);
+      for (int unsigned p = 0; p < BUFFER_PAGES; p++) cover (takes_q[p] == 2'd3);
     end
   end
 

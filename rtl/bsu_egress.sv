@@ -5,8 +5,12 @@
 module bsu_egress
   import bsu_pkg::*;
 #(
-    parameter int unsigned NUM_HEADS = 2,
-    parameter int unsigned ECHOES    = 3
+    parameter int unsigned NUM_HEADS    = 2,
+    parameter int unsigned ECHOES       = 3,
+    // Buffer size; the proofs shrink it, every shipped build keeps the default
+    parameter int unsigned BUFFER_PAGES = EGRESS_PAGES,
+    parameter int unsigned PAGE_SIZE    = PAGE_RECORDS,
+    parameter int unsigned RESERVE      = RESERVE_PAGES
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -27,8 +31,8 @@ module bsu_egress
 
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam int unsigned PAGE_W = $clog2(EGRESS_PAGES);
-  localparam int unsigned QUEUED_W = $clog2(EGRESS_RECORDS + 3);
+  localparam int unsigned PAGE_W = $clog2(BUFFER_PAGES);
+  localparam int unsigned QUEUED_W = $clog2(BUFFER_PAGES * PAGE_SIZE + 3);
 
   // Admission to buffer
   logic                                    write_valid;
@@ -41,6 +45,7 @@ module bsu_egress
   logic    [NUM_HEADS-1:0][    PAGE_W-1:0] fill_page;
   logic    [NUM_HEADS-1:0]                 fill_page_end;
   logic    [NUM_HEADS-1:0][  QUEUED_W-1:0] queued;
+  logic    [NUM_HEADS-1:0]                 waiting;
   logic    [NUM_HEADS-1:0][PREFETCH_W-1:0] prefetch_count;
   logic    [   HEAD_W-1:0]                 active_head;
 
@@ -50,8 +55,11 @@ module bsu_egress
   logic    [   PAGE_W-1:0]                 free_page;
 
   bsu_egress_admit #(
-      .NUM_HEADS(NUM_HEADS),
-      .ECHOES   (ECHOES)
+      .NUM_HEADS   (NUM_HEADS),
+      .ECHOES      (ECHOES),
+      .BUFFER_PAGES(BUFFER_PAGES),
+      .PAGE_SIZE   (PAGE_SIZE),
+      .RESERVE     (RESERVE)
   ) u_admit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -72,7 +80,11 @@ module bsu_egress
 
   bsu_egress_pages #(
       .NUM_HEADS     (NUM_HEADS),
-      .PREFETCH_DEPTH(PREFETCH_DEPTH)
+      .BUFFER_PAGES  (BUFFER_PAGES),
+      .PAGE_SIZE     (PAGE_SIZE),
+      .PREFETCH_DEPTH(PREFETCH_DEPTH),
+      .PAGE_W        (PAGE_W),
+      .QUEUED_W      (QUEUED_W)
   ) u_pages (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -87,12 +99,14 @@ module bsu_egress
       .fill_rec_o      (fill_rec),
       .fill_page_o     (fill_page),
       .fill_page_end_o (fill_page_end),
-      .queued_o        (queued)
+      .queued_o        (queued),
+      .waiting_o       (waiting)
   );
 
   bsu_egress_arbiter #(
       .NUM_HEADS     (NUM_HEADS),
-      .PREFETCH_DEPTH(PREFETCH_DEPTH)
+      .PREFETCH_DEPTH(PREFETCH_DEPTH),
+      .PAGE_W        (PAGE_W)
   ) u_arbiter (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -100,7 +114,7 @@ module bsu_egress
       .fill_rec_i      (fill_rec),
       .fill_page_i     (fill_page),
       .fill_page_end_i (fill_page_end),
-      .queued_i        (queued),
+      .waiting_i       (waiting),
       .egress_weight_i (egress_weight_i),
       .prefetch_count_o(prefetch_count),
       .active_head_o   (active_head),
@@ -149,10 +163,12 @@ module bsu_egress
       end
     end
 
-    // Records in staging are neither written nor reported dropped yet.
-    `BSU_ASSERT(a_admission_balance, in_count_q >= drop_count_q + write_count_q, clk_i, rst_ni)
-    `BSU_ASSERT(a_admission_pending, in_count_q - drop_count_q - write_count_q <= 2 * ECHOES, clk_i,
-                rst_ni)
+    // The admission holds at most its staging queue; a_admission_balance in
+    // the admission makes the count exact.
+    `BSU_ASSERT(a_admission_pending,
+                in_count_q >= drop_count_q + write_count_q &&
+                in_count_q - drop_count_q - write_count_q <= 2 * ECHOES,
+                clk_i, rst_ni)
     `BSU_ASSERT(a_buffer_balance, write_count_q == sent_count_q + held, clk_i, rst_ni)
   end
 

@@ -1,18 +1,23 @@
-// Egress admission: staging, room check and per-frame admission counts
+// Egress admission: staging, room check, page accounting and per-frame counts
 //
-// Records wait in a small staging FIFO until their pixel end arrives. At the
+// Records wait in a small staging queue until their pixel end arrives. At the
 // pixel end we weigh the whole pixel against its head's room and update the
-// page accounting in that same cycle, so the next pixel of any head already sees
-// the new counts. The verdict is queued, and the write side then pops the
-// pixel's records against it, drops what it says and marks the last record kept.
+// page accounting in that same cycle, so the next pixel of any head already
+// sees the new counts. The frame counts take the verdict one cycle later, and a
+// token arriving in that cycle publishes them with the pending pixel added. The
+// write side pops the pixel's records against the queued verdict, drops what it
+// says and marks the last record kept.
 
 `include "bsu_assert.svh"
 
 module bsu_egress_admit
   import bsu_pkg::*;
 #(
-    parameter int unsigned NUM_HEADS = 2,
-    parameter int unsigned ECHOES    = 3
+    parameter int unsigned NUM_HEADS    = 2,
+    parameter int unsigned ECHOES       = 3,
+    parameter int unsigned BUFFER_PAGES = EGRESS_PAGES,
+    parameter int unsigned PAGE_SIZE    = PAGE_RECORDS,
+    parameter int unsigned RESERVE      = RESERVE_PAGES
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -33,12 +38,13 @@ module bsu_egress_admit
 
   localparam int unsigned STAGE_DEPTH = 2 * ECHOES;
   localparam int unsigned STAGE_LEVEL_W = $clog2(STAGE_DEPTH + 1);
-  localparam int unsigned POOL = pool_pages(NUM_HEADS);
-  localparam int unsigned SLOT_W = $clog2(PAGE_RECORDS + 1);
+  localparam int unsigned POOL = BUFFER_PAGES - RESERVE * NUM_HEADS;
+  localparam int unsigned SLOT_W = $clog2(PAGE_SIZE + 1);
+  localparam int unsigned ROOM_W = (SLOT_W > ECHO_CNT_W) ? SLOT_W : ECHO_CNT_W;
   localparam int unsigned LIMIT_W = PAGE_CNT_W + 1;
 
-  // A tail slot of PAGE_RECORDS means the head has no page with a free slot.
-  localparam logic [SLOT_W-1:0] PAGE_FULL = SLOT_W'(PAGE_RECORDS);
+  // A tail slot of PAGE_SIZE means the head has no page with a free slot.
+  localparam logic [SLOT_W-1:0] PAGE_FULL = SLOT_W'(PAGE_SIZE);
 
   typedef enum logic [1:0] {
     VERDICT_ALL,
@@ -55,25 +61,23 @@ module bsu_egress_admit
 
   // Pixel in progress
   logic [ECHO_CNT_W-1:0] pixel_records_q;
-  logic [ECHO_CNT_W-1:0] pixel_ghosts_q;
+  logic [ECHO_CNT_W-1:0] pixel_clean_q;
   logic [ECHO_CNT_W-1:0] records;
-  logic [ECHO_CNT_W-1:0] ghosts;
   logic [ECHO_CNT_W-1:0] clean;
 
   assign records = pixel_records_q + ECHO_CNT_W'(item_i.rec_valid);
-  assign ghosts  = pixel_ghosts_q + ECHO_CNT_W'(item_i.rec_valid && item_i.rec.ghost);
-  assign clean   = records - ghosts;
+  assign clean   = pixel_clean_q + ECHO_CNT_W'(item_i.rec_valid && !item_i.rec.ghost);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pixel_records_q <= '0;
-      pixel_ghosts_q  <= '0;
+      pixel_clean_q   <= '0;
     end else if (item_i.pixel_end) begin
       pixel_records_q <= '0;
-      pixel_ghosts_q  <= '0;
+      pixel_clean_q   <= '0;
     end else if (item_i.rec_valid) begin
       pixel_records_q <= records;
-      pixel_ghosts_q  <= ghosts;
+      pixel_clean_q   <= clean;
     end
   end
 
@@ -82,7 +86,7 @@ module bsu_egress_admit
   logic [ NUM_HEADS-1:0][PAGE_CNT_W-1:0] pages_q;
   logic [ NUM_HEADS-1:0][   LIMIT_W-1:0] limit_q;
   logic [PAGE_CNT_W-1:0]                 pool_used_q;
-  logic [ NUM_HEADS-1:0][    SLOT_W-1:0] tail_free;
+  logic [ NUM_HEADS-1:0][    ROOM_W-1:0] tail_free;
   logic [ NUM_HEADS-1:0]                 may_grow;
   logic [ NUM_HEADS-1:0]                 fits_tail;
   logic [ NUM_HEADS-1:0]                 fits_clean;
@@ -91,11 +95,11 @@ module bsu_egress_admit
   assign pool_free = (pool_used_q < PAGE_CNT_W'(POOL));
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_room
-    assign tail_free[h] = PAGE_FULL - tail_slot_q[h];
-    assign may_grow[h]   = (pages_q[h] < PAGE_CNT_W'(RESERVE_PAGES)) ||
+    assign tail_free[h] = ROOM_W'(PAGE_FULL - tail_slot_q[h]);
+    assign may_grow[h]   = (pages_q[h] < PAGE_CNT_W'(RESERVE)) ||
                            ((LIMIT_W'(pages_q[h]) < limit_q[h]) && pool_free);
-    assign fits_tail[h] = (SLOT_W'(records) <= tail_free[h]);
-    assign fits_clean[h] = (SLOT_W'(clean) <= tail_free[h]);
+    assign fits_tail[h] = (ROOM_W'(records) <= tail_free[h]);
+    assign fits_clean[h] = (ROOM_W'(clean) <= tail_free[h]);
   end
 
   // Verdict at the pixel end
@@ -142,8 +146,8 @@ module bsu_egress_admit
   logic [NUM_HEADS-1:0] over_reserve;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_reserve
-    assign at_reserve[h]   = (pages_q[h] >= PAGE_CNT_W'(RESERVE_PAGES));
-    assign over_reserve[h] = (pages_q[h] > PAGE_CNT_W'(RESERVE_PAGES));
+    assign at_reserve[h]   = (pages_q[h] >= PAGE_CNT_W'(RESERVE));
+    assign over_reserve[h] = (pages_q[h] > PAGE_CNT_W'(RESERVE));
   end
 
   // A head that takes and returns a page in one cycle keeps its count, so the
@@ -168,9 +172,9 @@ module bsu_egress_admit
       if (!rst_ni) begin
         tail_slot_q[h] <= PAGE_FULL;
         pages_q[h]     <= '0;
-        limit_q[h]     <= LIMIT_W'(RESERVE_PAGES);
+        limit_q[h]     <= LIMIT_W'(RESERVE);
       end else begin
-        limit_q[h] <= LIMIT_W'(RESERVE_PAGES) + LIMIT_W'(pool_share_i[h]);
+        limit_q[h] <= LIMIT_W'(RESERVE) + LIMIT_W'(pool_share_i[h]);
         if (decide && is_item_head[h]) begin
           tail_slot_q[h] <= take[h] ? filled - PAGE_FULL : filled;
         end
@@ -181,41 +185,59 @@ module bsu_egress_admit
     end
   end
 
-  // Frame counts and drop reports
+  // Drop reports, and the verdict kept for the frame counts
+  logic                  tally_whole_q;
+  logic [ECHO_CNT_W-1:0] tally_kept_q;
+  logic [ NUM_HEADS-1:0] tally_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tally_q        <= '0;
+      tally_kept_q   <= '0;
+      tally_whole_q  <= 1'b0;
+      drop_valid_o   <= '0;
+      drop_records_o <= '0;
+    end else begin
+      tally_q <= decide ? is_item_head : '0;
+      if (decide) begin
+        tally_kept_q  <= kept;
+        tally_whole_q <= (verdict == VERDICT_NONE);
+      end
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        drop_valid_o[h]   <= decide && is_item_head[h] && (dropped != '0);
+        drop_records_o[h] <= (decide && is_item_head[h]) ? dropped : '0;
+      end
+    end
+  end
+
+  // Frame counts, one cycle behind the verdict
   logic [NUM_HEADS-1:0][STAT_W-1:0] admitted_q;
   logic [NUM_HEADS-1:0][STAT_W-1:0] drop_ghost_q;
   logic [NUM_HEADS-1:0][STAT_W-1:0] drop_pixel_q;
+  logic [NUM_HEADS-1:0][STAT_W-1:0] admitted;
+  logic [NUM_HEADS-1:0][STAT_W-1:0] drop_ghost;
+  logic [NUM_HEADS-1:0][STAT_W-1:0] drop_pixel;
   logic [NUM_HEADS-1:0]             is_eof_head;
-  logic [   STAT_W-1:0]             add_admitted;
-  logic [   STAT_W-1:0]             add_drop_ghost;
-  logic [   STAT_W-1:0]             add_drop_pixel;
-
-  assign add_admitted   = decide ? STAT_W'(kept) : '0;
-  assign add_drop_ghost = (decide && verdict == VERDICT_CLEAN) ? STAT_W'(ghosts) : '0;
-  assign add_drop_pixel = (decide && verdict == VERDICT_NONE) ? STAT_W'(records) : '0;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_counts
     assign is_eof_head[h] = eof_valid_i && (eof_i.head == HEAD_W'(h));
+    assign admitted[h]    = admitted_q[h] + (tally_q[h] ? STAT_W'(tally_kept_q) : '0);
+    assign drop_ghost[h]  = drop_ghost_q[h] + (tally_whole_q ? '0 : STAT_W'(drop_records_o[h]));
+    assign drop_pixel[h]  = drop_pixel_q[h] + (tally_whole_q ? STAT_W'(drop_records_o[h]) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        admitted_q[h]     <= '0;
-        drop_ghost_q[h]   <= '0;
-        drop_pixel_q[h]   <= '0;
-        drop_valid_o[h]   <= 1'b0;
-        drop_records_o[h] <= '0;
+        admitted_q[h]   <= '0;
+        drop_ghost_q[h] <= '0;
+        drop_pixel_q[h] <= '0;
+      end else if (is_eof_head[h]) begin
+        admitted_q[h]   <= '0;
+        drop_ghost_q[h] <= '0;
+        drop_pixel_q[h] <= '0;
       end else begin
-        if (is_eof_head[h]) begin
-          admitted_q[h]   <= '0;
-          drop_ghost_q[h] <= '0;
-          drop_pixel_q[h] <= '0;
-        end else if (decide && is_item_head[h]) begin
-          admitted_q[h]   <= admitted_q[h] + add_admitted;
-          drop_ghost_q[h] <= drop_ghost_q[h] + add_drop_ghost;
-          drop_pixel_q[h] <= drop_pixel_q[h] + add_drop_pixel;
-        end
-        drop_valid_o[h]   <= decide && is_item_head[h] && (dropped != '0);
-        drop_records_o[h] <= (decide && is_item_head[h]) ? dropped : '0;
+        admitted_q[h]   <= admitted[h];
+        drop_ghost_q[h] <= drop_ghost[h];
+        drop_pixel_q[h] <= drop_pixel[h];
       end
     end
   end
@@ -230,9 +252,9 @@ module bsu_egress_admit
     pub_eof.stats.drop_pixel = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       if (is_eof_head[h]) begin
-        pub_eof.stats.admitted   = admitted_q[h];
-        pub_eof.stats.drop_ghost = drop_ghost_q[h];
-        pub_eof.stats.drop_pixel = drop_pixel_q[h];
+        pub_eof.stats.admitted   = admitted[h];
+        pub_eof.stats.drop_ghost = drop_ghost[h];
+        pub_eof.stats.drop_pixel = drop_pixel[h];
       end
     end
   end
@@ -250,15 +272,18 @@ module bsu_egress_admit
   end
 
   // Staging and verdict queues
+  // Both shift towards entry 0, so the front is a register and no index ever
+  // names an entry beyond the depth.
+  record_t  [  STAGE_DEPTH-1:0] stage_q;
+  verdict_t [  STAGE_DEPTH-1:0] verdict_q;
+  logic     [STAGE_LEVEL_W-1:0] stage_count_q;
+  logic     [STAGE_LEVEL_W-1:0] verdict_count_q;
+  logic     [STAGE_LEVEL_W-1:0] stage_tail;
+  logic     [STAGE_LEVEL_W-1:0] verdict_tail;
   verdict_t                     verdict_entry;
   verdict_t                     verdict_front;
   record_t                      stage_front;
-  logic                         stage_full;
-  logic                         stage_empty;
-  logic     [STAGE_LEVEL_W-1:0] stage_level;
-  logic                         verdict_full;
-  logic                         verdict_empty;
-  logic     [STAGE_LEVEL_W-1:0] verdict_level;
+  logic                         verdict_valid;
   logic                         stage_pop;
   logic                         verdict_pop;
 
@@ -269,35 +294,48 @@ module bsu_egress_admit
           keep_ghosts: (verdict == VERDICT_ALL)
       };
 
-  bsu_fifo #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (item_i.rec_valid),
-      .data_i (item_i.rec),
-      .full_o (stage_full),
-      .pop_i  (stage_pop),
-      .data_o (stage_front),
-      .empty_o(stage_empty),
-      .count_o(stage_level)
-  );
+  assign stage_tail = stage_count_q - STAGE_LEVEL_W'(stage_pop);
+  assign verdict_tail = verdict_count_q - STAGE_LEVEL_W'(verdict_pop);
+  assign stage_front = stage_q[0];
+  assign verdict_front = verdict_q[0];
+  assign verdict_valid = (verdict_count_q != '0);
 
-  bsu_fifo #(
-      .WIDTH($bits(verdict_t)),
-      .DEPTH(STAGE_DEPTH)
-  ) u_verdicts (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (decide),
-      .data_i (verdict_entry),
-      .full_o (verdict_full),
-      .pop_i  (verdict_pop),
-      .data_o (verdict_front),
-      .empty_o(verdict_empty),
-      .count_o(verdict_level)
-  );
+  for (genvar i = 0; i < STAGE_DEPTH; i++) begin : g_queue
+    record_t  stage_behind;
+    verdict_t verdict_behind;
+    logic     stage_load;
+    logic     verdict_load;
+
+    if (i + 1 < STAGE_DEPTH) begin : g_shift
+      assign stage_behind   = stage_q[i+1];
+      assign verdict_behind = verdict_q[i+1];
+    end else begin : g_end
+      assign stage_behind   = stage_q[i];
+      assign verdict_behind = verdict_q[i];
+    end
+
+    assign stage_load   = item_i.rec_valid && (stage_tail == STAGE_LEVEL_W'(i));
+    assign verdict_load = decide && (verdict_tail == STAGE_LEVEL_W'(i));
+
+    always_ff @(posedge clk_i) begin
+      if (stage_load || stage_pop) begin
+        stage_q[i] <= stage_load ? item_i.rec : stage_behind;
+      end
+      if (verdict_load || verdict_pop) begin
+        verdict_q[i] <= verdict_load ? verdict_entry : verdict_behind;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_count_q   <= '0;
+      verdict_count_q <= '0;
+    end else begin
+      stage_count_q   <= stage_tail + STAGE_LEVEL_W'(item_i.rec_valid);
+      verdict_count_q <= verdict_tail + STAGE_LEVEL_W'(decide);
+    end
+  end
 
   // Write side
   logic [ECHO_CNT_W-1:0] popped_q;
@@ -309,8 +347,8 @@ module bsu_egress_admit
   assign keep = verdict_front.keep_ghosts || ((verdict_front.kept != '0) && !stage_front.ghost);
   assign last = keep && (written_q + 1'b1 == verdict_front.kept);
   assign pixel_done = (popped_q + 1'b1 == verdict_front.records);
-  assign stage_pop = !verdict_empty;
-  assign verdict_pop = !verdict_empty && pixel_done;
+  assign stage_pop = verdict_valid;
+  assign verdict_pop = verdict_valid && pixel_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,17 +361,23 @@ module bsu_egress_admit
   end
 
   always_comb begin
-    write_valid_o    = !verdict_empty && keep;
+    write_valid_o    = verdict_valid && keep;
     write_head_o     = verdict_front.head;
     write_rec_o      = stage_front;
     write_rec_o.last = last;
   end
 
   // Checks
+  logic stage_full;
+  logic verdict_full;
+
+  assign stage_full   = (stage_count_q == STAGE_LEVEL_W'(STAGE_DEPTH));
+  assign verdict_full = (verdict_count_q == STAGE_LEVEL_W'(STAGE_DEPTH));
+
   `BSU_ASSERT(a_stage_room, item_i.rec_valid |-> !stage_full, clk_i, rst_ni)
   `BSU_ASSERT(a_verdict_room, decide |-> !verdict_full, clk_i, rst_ni)
-  `BSU_ASSERT(a_verdict_has_records, !verdict_empty |-> !stage_empty, clk_i, rst_ni)
-  `BSU_ASSERT(a_verdict_level, verdict_level <= stage_level, clk_i, rst_ni)
+  `BSU_ASSERT(a_stage_level, stage_count_q <= STAGE_LEVEL_W'(STAGE_DEPTH), clk_i, rst_ni)
+  `BSU_ASSERT(a_verdict_level, verdict_count_q <= stage_count_q, clk_i, rst_ni)
   `BSU_ASSERT(a_item_head_built,
               (item_i.rec_valid || item_i.pixel_end) |-> (32'(item_i.head) < NUM_HEADS), clk_i,
               rst_ni)
@@ -341,7 +385,7 @@ module bsu_egress_admit
               rst_ni)
   `BSU_ASSERT(a_pixel_count, item_i.pixel_end |-> (item_i.pixel_count == records), clk_i, rst_ni)
   `BSU_ASSERT(a_pixel_size, records <= ECHO_CNT_W'(ECHOES), clk_i, rst_ni)
-  `BSU_ASSERT(a_write_head, !verdict_empty |-> (stage_front.head == verdict_front.head), clk_i,
+  `BSU_ASSERT(a_write_head, verdict_valid |-> (stage_front.head == verdict_front.head), clk_i,
               rst_ni)
   `BSU_ASSERT(a_eof_head_built, eof_valid_i |-> (32'(eof_i.head) < NUM_HEADS), clk_i, rst_ni)
   `BSU_ASSERT(
@@ -356,6 +400,9 @@ module bsu_egress_admit
                 rst_ni)
     `BSU_ASSERT(a_free_owned, give[h] |-> (pages_q[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_grow_allowed, take[h] |-> may_grow[h], clk_i, rst_ni)
+
+    `BSU_COVER(cov_drop_ghost, decide && is_item_head[h] && verdict == VERDICT_CLEAN, clk_i, rst_ni)
+    `BSU_COVER(cov_drop_pixel, decide && is_item_head[h] && verdict == VERDICT_NONE, clk_i, rst_ni)
   end
 
 `ifndef BSU_ASSERTIONS_OFF
@@ -390,13 +437,108 @@ module bsu_egress_admit
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       page_sum = page_sum + (PAGE_CNT_W + HEAD_W)'(pages_q[h]);
       if (over_reserve[h]) begin
-        pool_sum = pool_sum + pages_q[h] - PAGE_CNT_W'(RESERVE_PAGES);
+        pool_sum = pool_sum + pages_q[h] - PAGE_CNT_W'(RESERVE);
       end
     end
   end
 
   `BSU_ASSERT(a_pool_count, pool_used_q == pool_sum, clk_i, rst_ni)
-  `BSU_ASSERT(a_page_total, page_sum <= (PAGE_CNT_W + HEAD_W)'(EGRESS_PAGES), clk_i, rst_ni)
+  `BSU_ASSERT(a_page_total, page_sum <= (PAGE_CNT_W + HEAD_W)'(BUFFER_PAGES), clk_i, rst_ni)
+
+  // Balance per head: records in equal records written, plus records reported
+  // dropped, plus the open pixel and the kept records of queued verdicts
+  int unsigned in_count_q     [NUM_HEADS];
+  int unsigned written_count_q[NUM_HEADS];
+  int unsigned dropped_count_q[NUM_HEADS];
+  int unsigned held           [NUM_HEADS];
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      held[h] = (pixel_open_q && pixel_head_q == HEAD_W'(h)) ? 32'(pixel_records_q) : 0;
+      for (int unsigned i = 0; i < STAGE_DEPTH; i++) begin
+        if (i < 32'(verdict_count_q) && verdict_q[i].head == HEAD_W'(h)) begin
+          held[h] += 32'(verdict_q[i].kept);
+        end
+      end
+      if (verdict_valid && verdict_front.head == HEAD_W'(h)) held[h] -= 32'(written_q);
+      // A drop report names records that left the verdict stage a cycle ago.
+      if (drop_valid_o[h]) held[h] += 32'(drop_records_o[h]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        in_count_q[h]      <= 0;
+        written_count_q[h] <= 0;
+        dropped_count_q[h] <= 0;
+      end
+    end else begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        in_count_q[h] <= in_count_q[h] + 32'(item_i.rec_valid && is_item_head[h]);
+        written_count_q[h] <= written_count_q[h] + 32'(write_valid_o && write_head_o == HEAD_W'(h));
+        dropped_count_q[h] <= dropped_count_q[h] + (drop_valid_o[h] ? 32'(drop_records_o[h]) : 0);
+      end
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_balance
+    `BSU_ASSERT(a_admission_balance,
+                in_count_q[h] == written_count_q[h] + dropped_count_q[h] + held[h], clk_i, rst_ni)
+  end
+
+  // Write order and last marking: the kept records of every decided pixel, in
+  // the order the pixels were decided, with last on the final one
+  record_t pixel_records  [        $];
+  record_t expected       [NUM_HEADS] [$];
+  record_t write_expected;
+  logic    write_known;
+
+  always_comb begin
+    write_known    = 1'b0;
+    write_expected = '0;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      if (write_head_o == HEAD_W'(h) && expected[h].size() != 0) begin
+        write_known    = 1'b1;
+        write_expected = expected[h][0];
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pixel_records.delete();
+      for (int unsigned h = 0; h < NUM_HEADS; h++) expected[h].delete();
+    end else begin
+      if (write_valid_o) begin
+        for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+          if (write_head_o == HEAD_W'(h) && expected[h].size() != 0) begin
+            void'(expected[h].pop_front());
+          end
+        end
+      end
+      if (item_i.rec_valid) pixel_records.push_back(item_i.rec);
+      if (item_i.pixel_end) begin
+        int unsigned kept_count;
+        record_t     rec;
+        kept_count = 0;
+        foreach (pixel_records[i]) begin
+          rec = pixel_records[i];
+          if (decide && (verdict == VERDICT_ALL || (verdict == VERDICT_CLEAN && !rec.ghost))) begin
+            kept_count++;
+            rec.last = (kept_count == 32'(kept));
+            for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+              if (is_item_head[h]) expected[h].push_back(rec);
+            end
+          end
+        end
+        pixel_records.delete();
+      end
+    end
+  end
+
+  `BSU_ASSERT(a_write_order, write_valid_o |-> (write_known && write_rec_o == write_expected),
+              clk_i, rst_ni)
 `endif
 
 endmodule

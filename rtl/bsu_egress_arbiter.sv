@@ -14,8 +14,7 @@ module bsu_egress_arbiter
     parameter int unsigned NUM_HEADS      = 2,
     parameter int unsigned PREFETCH_DEPTH = 4,
     parameter int unsigned PREFETCH_W     = $clog2(PREFETCH_DEPTH + 1),
-    parameter int unsigned PAGE_W         = $clog2(EGRESS_PAGES),
-    parameter int unsigned QUEUED_W       = $clog2(EGRESS_RECORDS + 3)
+    parameter int unsigned PAGE_W         = $clog2(EGRESS_PAGES)
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -23,7 +22,7 @@ module bsu_egress_arbiter
     input  record_t [NUM_HEADS-1:0]                 fill_rec_i,
     input  logic    [NUM_HEADS-1:0][    PAGE_W-1:0] fill_page_i,
     input  logic    [NUM_HEADS-1:0]                 fill_page_end_i,
-    input  logic    [NUM_HEADS-1:0][  QUEUED_W-1:0] queued_i,
+    input  logic    [NUM_HEADS-1:0]                 waiting_i,
     input  logic    [NUM_HEADS-1:0][  WEIGHT_W-1:0] egress_weight_i,
     output logic    [NUM_HEADS-1:0][PREFETCH_W-1:0] prefetch_count_o,
     output logic    [   HEAD_W-1:0]                 active_head_o,
@@ -102,7 +101,7 @@ module bsu_egress_arbiter
   // whose turn comes before its prefetch is filled holds the output for the
   // few cycles the read takes, so that the round stays exact.
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_work
-    assign has_work[h] = prefetched[h] || (queued_i[h] != '0);
+    assign has_work[h] = prefetched[h] || waiting_i[h];
   end
 
   assign load = !out_valid_q || m_axis_tready_i;
@@ -253,6 +252,28 @@ module bsu_egress_arbiter
   end
 
   `BSU_ASSERT(a_pixel_whole, (fire && open_q) |-> (out_head_q == open_head_q), clk_i, rst_ni)
+  `BSU_ASSERT(a_tlast, m_axis_tvalid_o |-> (m_axis_tlast_o == m_axis_tdata_o[63]), clk_i, rst_ni)
+
+  // Records filled equal records sent, plus the prefetch level, plus the output register
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_balance
+    int unsigned filled_q;
+    int unsigned sent_q;
+    int unsigned held;
+
+    assign held = 32'(prefetch_count_o[h]) + 32'(out_valid_q && out_head_q == HEAD_W'(h));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        filled_q <= 0;
+        sent_q   <= 0;
+      end else begin
+        filled_q <= filled_q + 32'(fill_valid_i[h]);
+        sent_q   <= sent_q + 32'(fire && out_head_q == HEAD_W'(h));
+      end
+    end
+
+    `BSU_ASSERT(a_prefetch_balance, filled_q == sent_q + held, clk_i, rst_ni)
+  end
 `endif
 
 endmodule

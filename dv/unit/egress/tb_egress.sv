@@ -3,8 +3,8 @@
 module tb_egress;
 
   logic              clk;
-  logic        [3:0] done;
-  int unsigned       failures[4];
+  logic        [4:0] done;
+  int unsigned       failures[5];
 
   initial begin
     clk = 1'b0;
@@ -51,10 +51,26 @@ module tb_egress;
       .failures(failures[3])
   );
 
+  // A buffer of 16 pages of 2 records, as the proofs see it, so that every
+  // page is reused many times
+  tb_egress_bench #(
+      .NUM_HEADS   (2),
+      .ECHOES      (2),
+      .BUFFER_PAGES(16),
+      .PAGE_SIZE   (2),
+      .RESERVE     (4),
+      .CHECK_SHARES(1'b0),
+      .SEED        (53)
+  ) u_small (
+      .clk     (clk),
+      .done    (done[4]),
+      .failures(failures[4])
+  );
+
   initial begin
     int unsigned total;
     wait (done == '1);
-    total = failures[0] + failures[1] + failures[2] + failures[3];
+    total = failures[0] + failures[1] + failures[2] + failures[3] + failures[4];
     if (total == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d failures)", total);
     $finish;

@@ -7,16 +7,23 @@
 module tb_egress_bench
   import bsu_pkg::*;
 #(
-    parameter int unsigned NUM_HEADS = 2,
-    parameter int unsigned ECHOES    = 3,
-    parameter int unsigned SEED      = 1
+    parameter int unsigned NUM_HEADS    = 2,
+    parameter int unsigned ECHOES       = 3,
+    parameter int unsigned BUFFER_PAGES = EGRESS_PAGES,
+    parameter int unsigned PAGE_SIZE    = PAGE_RECORDS,
+    parameter int unsigned RESERVE      = RESERVE_PAGES,
+    // A head keeps its weighted share only while it can hold a whole quantum
+    // of records, which a small buffer cannot.
+    parameter bit          CHECK_SHARES = 1'b1,
+    parameter int unsigned SEED         = 1
 ) (
     input  logic        clk,
     output logic        done,
     output int unsigned failures
 );
 
-  localparam int unsigned POOL = pool_pages(NUM_HEADS);
+  localparam int unsigned POOL = BUFFER_PAGES - RESERVE * NUM_HEADS;
+
 
   // An acceptance at edge x frees its page for the room of pixel ends at edge
   // x + FREE_DELAY and later.
@@ -68,8 +75,11 @@ module tb_egress_bench
   logic        [NUM_HEADS-1:0][ECHO_CNT_W-1:0] drop_records;
 
   bsu_egress #(
-      .NUM_HEADS(NUM_HEADS),
-      .ECHOES   (ECHOES)
+      .NUM_HEADS   (NUM_HEADS),
+      .ECHOES      (ECHOES),
+      .BUFFER_PAGES(BUFFER_PAGES),
+      .PAGE_SIZE   (PAGE_SIZE),
+      .RESERVE     (RESERVE)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -154,7 +164,7 @@ module tb_egress_bench
   endfunction
 
   function automatic int unsigned pages_of(int unsigned h);
-    return (written[h] + PAGE_RECORDS - 1) / PAGE_RECORDS - departed[h] / PAGE_RECORDS;
+    return (written[h] + PAGE_SIZE - 1) / PAGE_SIZE - departed[h] / PAGE_SIZE;
   endfunction
 
   // Admission of one pixel as the specification states it
@@ -175,20 +185,20 @@ module tb_egress_bench
 
     pool_used = 0;
     for (int unsigned g = 0; g < NUM_HEADS; g++) begin
-      if (pages_of(g) > RESERVE_PAGES) pool_used += pages_of(g) - RESERVE_PAGES;
+      if (pages_of(g) > RESERVE) pool_used += pages_of(g) - RESERVE;
     end
     if (pool_used == POOL) pool_full_seen++;
     pages = pages_of(h);
-    if (pool_used == POOL && pages >= RESERVE_PAGES && pages < RESERVE_PAGES + int'(share[h])) begin
+    if (pool_used == POOL && pages >= RESERVE && pages < RESERVE + int'(share[h])) begin
       pool_blocked++;
     end
-    tail_free = (written[h] % PAGE_RECORDS == 0) ? 0 : PAGE_RECORDS - written[h] % PAGE_RECORDS;
-    may_grow  = (pages < RESERVE_PAGES) ||
-                ((pages < RESERVE_PAGES + int'(share[h])) && (pool_used < POOL));
+    tail_free = (written[h] % PAGE_SIZE == 0) ? 0 : PAGE_SIZE - written[h] % PAGE_SIZE;
+    may_grow  = (pages < RESERVE) ||
+                ((pages < RESERVE + int'(share[h])) && (pool_used < POOL));
     ghosts = 0;
     foreach (pixel_recs[i]) ghosts += int'(pixel_recs[i].ghost);
 
-    if (protect[h] && pages >= RESERVE_PAGES) begin
+    if (protect[h] && pages >= RESERVE) begin
       fail($sformatf("scenario error: protected head %0d reached its reserve", h));
     end
 
@@ -700,7 +710,7 @@ module tb_egress_bench
     if (idle_pixels == 0) fail("no pixel crossed an empty egress");
     if (pool_full_seen == 0) fail("the pool never filled");
     if (pool_blocked == 0) fail("no head was held back by an empty pool");
-    if (NUM_HEADS > 1) begin
+    if (NUM_HEADS > 1 && CHECK_SHARES) begin
       int unsigned total;
       int unsigned weights;
       total   = 0;
