@@ -17,4 +17,5 @@ rtl/bsu_egress_arbiter.sv
 rtl/bsu_egress.sv
 rtl/bsu_regfile_head.sv
 rtl/bsu_regfile.sv
+rtl/bsu_commit_check.sv
 rtl/bsu_top.sv

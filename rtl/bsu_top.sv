@@ -223,6 +223,47 @@ module bsu_top
         .eof_done_parity_i (score_eof.parity),
         .eof_done_work_i   (score_eof.had_work)
     );
+
+    // Commit checks
+`ifndef BSU_ASSERTIONS_OFF
+    bsu_commit_check #(
+        .HEAD(h)
+    ) u_commit_check (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .psel_i            (psel_i),
+        .penable_i         (penable_i),
+        .pwrite_i          (pwrite_i),
+        .paddr_i           (paddr_i),
+        .pready_i          (pready_o),
+        .arm_i             (u_regfile.g_head[h].u_head.arm_q),
+        .shadow_class_i    (u_regfile.g_head[h].u_head.shadow_class_q),
+        .shadow_bank_i     (u_regfile.g_head[h].u_head.shadow_bank_q),
+        .committed_class_i (class_cfg[h]),
+        .committed_bank_i  (u_regfile.g_head[h].u_head.committed_bank_q),
+        .bank_i            (bank_cfg[h]),
+        .commit_i          (commit[h]),
+        .beat_valid_i      (beat_valid),
+        .last_col_i        (u_ingress.last_col_q),
+        .last_row_i        (u_ingress.last_row_q),
+        .pix_valid_i       (pix_valid),
+        .pix_ready_i       (pix_ready),
+        .pix_hdr_i         (pix_hdr),
+        .bank_load_i       (bank_load[h]),
+        .bank_load_parity_i(bank_load_parity[h]),
+        .final_valid_i     (final_valid[h]),
+        .final_ready_i     (final_ready[h]),
+        .final_job_i       (final_job[h]),
+        .early_valid_i     (early_valid[h]),
+        .early_ready_i     (early_ready[h]),
+        .early_job_i       (early_job[h]),
+        .eof_valid_i       (former_eof_valid[h]),
+        .eof_ready_i       (former_eof_ready[h]),
+        .eof_i             (former_eof[h]),
+        .eof_done_i        (score_eof_valid && (score_eof.head == HEAD_W'(h))),
+        .done_eof_i        (score_eof)
+    );
+`endif
   end
 
   bsu_line_store #(

@@ -1,0 +1,466 @@
+// Frame bank of one watched frame, from its first pixel in the former to the
+// scorer's end of it
+
+module bsu_commit_back_check
+  import bsu_pkg::*;
+  import bsu_commit_pkg::*;
+#(
+    parameter int unsigned ECHOES        = 1,
+    parameter int unsigned KERNEL_RADIUS = 1,
+    localparam int unsigned LS_WORD_W    = 2 * KERNEL_RADIUS * SUMMARY_W +
+                                           KERNEL_RADIUS * ECHOES * CENTER_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB and frame starts of the register file
+    input logic                  psel_i,
+    input logic                  penable_i,
+    input logic                  pwrite_i,
+    input logic [APB_ADDR_W-1:0] paddr_i,
+    input logic [APB_DATA_W-1:0] pwdata_i,
+    input logic [           3:0] pstrb_i,
+    input logic                  commit_i,
+
+    // Pixel FIFO output, under the stream rules
+    input logic                      pix_valid_i,
+    input pixel_hdr_t                pix_hdr_i,
+    input center_word_t [ECHOES-1:0] pix_echoes_i,
+
+    // Line store and engine, both free
+    input logic                 ls_gnt_i,
+    input logic [LS_WORD_W-1:0] ls_rdata_i,
+    input logic                 final_ready_i,
+    input logic                 early_ready_i,
+    input logic                 eof_ready_i,
+    input logic                 eof_done_i,
+
+    // Frame-start pixel that becomes the watched frame W
+    input logic watch_i
+);
+
+  localparam int unsigned R = KERNEL_RADIUS;
+  localparam int unsigned STEP_DEPTH = 4;
+  localparam int unsigned TOKENS = 2;
+
+  // Reset in the first cycle, free after that. The initial value exists for
+  // the proof only, which starts every register from it.
+  // verilator lint_off PROCASSINIT
+  logic started_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+  end
+
+  logic                  bank_load;
+  logic                  bank_load_parity;
+  bank_cfg_t  [0:0][1:0] bank;
+  logic                  pix_ready;
+
+  logic                  ls_req;
+  logic                  ls_we;
+  logic       [     1:0] ls_read_q;
+
+  logic                  final_valid;
+  job_t                  final_job;
+  logic                  early_valid;
+  job_t                  early_job;
+  logic                  eof_valid;
+  logic                  eof_ready;
+  eof_t                  eof;
+  logic                  eof_done;
+  logic       [TOKENS-1:0] token_parity_q;
+  logic       [TOKENS-1:0] token_work_q;
+  logic       [TOKENS-1:0] token_watched_q;
+  logic       [       1:0] token_count_q;
+  logic                  token_take;
+  logic                  token_watched;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Read data, events, statistics and the payload of jobs play no part here.
+  bsu_regfile #(
+      .NUM_HEADS    (1),
+      .MAX_COLS     (16),
+      .ECHOES       (ECHOES),
+      .KERNEL_RADIUS(KERNEL_RADIUS)
+  ) u_regfile (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pprot_i           (3'b0),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .prdata_o          (),
+      .pready_o          (),
+      .pslverr_o         (),
+      .irq_o             (),
+      .ctrl_o            (),
+      .commit_i          (commit_i),
+      .geom_next_o       (),
+      .class_cfg_o       (),
+      .bank_load_i       (bank_load),
+      .bank_load_parity_i(bank_load_parity),
+      .bank_o            (bank),
+      .err_valid_i       (1'b0),
+      .err_cause_i       (CAUSE_NONE),
+      .discard_i         (1'b0),
+      .ingress_status_i  ('0),
+      .pub_valid_i       (1'b0),
+      .pub_eof_i         ('0),
+      .drop_valid_i      (1'b0),
+      .drop_records_i    ('0)
+  );
+
+  bsu_window_former #(
+      .HEAD         (0),
+      .MAX_COLS     (64),
+      .ECHOES       (ECHOES),
+      .KERNEL_RADIUS(KERNEL_RADIUS),
+      .LS_WORD_W    (LS_WORD_W)
+  ) u_former (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pix_valid_i       (pix_valid_i),
+      .pix_ready_o       (pix_ready),
+      .pix_hdr_i         (pix_hdr_i),
+      .pix_echoes_i      (pix_echoes_i),
+      .ls_req_o          (ls_req),
+      .ls_we_o           (ls_we),
+      .ls_addr_o         (),
+      .ls_wdata_o        (),
+      .ls_wmask_o        (),
+      .ls_gnt_i          (ls_gnt_i),
+      .ls_rvalid_i       (ls_read_q[1]),
+      .ls_rdata_i        (ls_rdata_i),
+      .bank_i            (bank[0]),
+      .bank_load_o       (bank_load),
+      .bank_load_parity_o(bank_load_parity),
+      .final_valid_o     (final_valid),
+      .final_ready_i     (final_ready_i),
+      .final_job_o       (final_job),
+      .final_lanes_o     (),
+      .final_echoes_o    (),
+      .early_valid_o     (early_valid),
+      .early_ready_i     (early_ready_i),
+      .early_job_o       (early_job),
+      .early_lanes_o     (),
+      .early_echoes_o    (),
+      .eof_valid_o       (eof_valid),
+      .eof_ready_i       (eof_ready),
+      .eof_o             (eof),
+      .eof_done_i        (eof_done),
+      .eof_done_parity_i (token_parity_q[0]),
+      .eof_done_work_i   (token_work_q[0])
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Pixel FIFO output as the front and FIFO proofs deliver it
+  // verilator lint_off PINCONNECTEMPTY
+  bsu_commit_stream #(
+      .ASSUME(1'b1)
+  ) u_stream (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(pix_valid_i),
+      .ready_i(pix_ready),
+      .entry_i(entry_view(pix_hdr_i, R)),
+      .open_o ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Line store: any grant, read data two cycles after a granted read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ls_read_q <= '0;
+    else ls_read_q <= {ls_read_q[0], ls_req && ls_gnt_i && !ls_we};
+  end
+
+  // Engine: jobs taken at any time, tokens finish in order
+
+  assign eof_ready  = eof_ready_i && (32'(token_count_q) < TOKENS);
+  assign token_take = eof_valid && eof_ready;
+  assign eof_done   = eof_done_i && (token_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_parity_q  <= '0;
+      token_work_q    <= '0;
+      token_watched_q <= '0;
+      token_count_q   <= '0;
+    end else begin
+      if (eof_done && token_take) begin
+        token_parity_q  <= {1'b0, token_parity_q[TOKENS-1:1]};
+        token_work_q    <= {1'b0, token_work_q[TOKENS-1:1]};
+        token_watched_q <= {1'b0, token_watched_q[TOKENS-1:1]};
+        token_parity_q[1'(token_count_q-1'b1)]  <= eof.parity;
+        token_work_q[1'(token_count_q-1'b1)]    <= eof.had_work;
+        token_watched_q[1'(token_count_q-1'b1)] <= token_watched;
+      end else if (eof_done) begin
+        token_parity_q  <= {1'b0, token_parity_q[TOKENS-1:1]};
+        token_work_q    <= {1'b0, token_work_q[TOKENS-1:1]};
+        token_watched_q <= {1'b0, token_watched_q[TOKENS-1:1]};
+        token_count_q   <= token_count_q - 1'b1;
+      end else if (token_take) begin
+        token_parity_q[1'(token_count_q)]  <= eof.parity;
+        token_work_q[1'(token_count_q)]    <= eof.had_work;
+        token_watched_q[1'(token_count_q)] <= token_watched;
+        token_count_q                  <= token_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Fields compared, as in the front proof
+  typedef struct packed {
+    geom_t               geom;
+    mode_e               mode;
+    logic [MARGIN_W-1:0] margin;
+  } bank_view_t;
+
+  function automatic bank_view_t bank_view(input bank_cfg_t cfg);
+    return '{geom: cfg.geom, mode: cfg.mode, margin: cfg.margin};
+  endfunction
+
+  // Watched frame
+
+  logic             pop;
+  logic             pop_start;
+  bank_cfg_t        committed_bank;
+
+  assign pop = pix_valid_i && pix_ready;
+  assign pop_start = pop && pix_hdr_i.pixel_valid && pix_hdr_i.frame_start;
+  assign committed_bank = u_regfile.g_head[0].u_head.committed_bank_q;
+
+  logic             chosen_q;
+  logic             parity_q;
+  logic             pixels_q;
+  logic             row_r_q;
+  logic             sweeps_q;
+  logic             parked_q;
+  logic [STEP_DEPTH-1:0] mark_q;
+  logic             window_q;
+  logic             token_due_q;
+  logic             live_q;
+  logic             work_q;
+  bank_view_t       expect_q;
+
+  logic             own_open;
+  logic             own_row_r;
+  logic             row_r_seen;
+  logic             own_step;
+  logic             own_pop;
+  logic             own_end;
+  logic             own_final;
+  logic             own_early;
+  logic             own_token;
+  logic             own_token_done;
+  logic             reads_bank;
+
+  assign own_open = pop_start && watch_i && !chosen_q;
+  assign own_row_r = pix_valid_i && pixels_q && pix_hdr_i.pixel_valid && !pix_hdr_i.abort_valid &&
+                     !pix_hdr_i.frame_start && (32'(pix_hdr_i.row) >= R);
+  assign row_r_seen = row_r_q || own_row_r;
+  assign own_end = pop && pix_hdr_i.pixel_valid && pix_hdr_i.frame_end && pixels_q;
+
+  // Steps of W: reads of its pixels, its flush and its end-of-frame or abort marker
+  assign own_step = (u_former.pix_read_gnt && pixels_q) ||
+                    ((u_former.flush_read_gnt || u_former.flush_close) && sweeps_q) ||
+                    (u_former.abort_now && pixels_q) ||
+                    (u_former.late_alloc && parked_q);
+  assign own_pop = u_former.step_pop && mark_q[u_former.head_q];
+
+  assign own_final = final_valid && window_q;
+  assign own_early = early_valid && window_q;
+  assign own_token = eof_valid && token_due_q;
+  assign own_token_done = eof_done && token_watched_q[0];
+  assign token_watched = own_token;
+  assign reads_bank = live_q || own_final || own_early || own_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_q    <= 1'b0;
+      parity_q    <= 1'b0;
+      pixels_q    <= 1'b0;
+      row_r_q     <= 1'b0;
+      sweeps_q    <= 1'b0;
+      parked_q    <= 1'b0;
+      mark_q      <= '0;
+      window_q    <= 1'b0;
+      token_due_q <= 1'b0;
+      live_q      <= 1'b0;
+      work_q      <= 1'b0;
+      expect_q    <= '0;
+    end else begin
+      if (own_open) begin
+        chosen_q <= 1'b1;
+        parity_q <= bank_load_parity;
+        pixels_q <= 1'b1;
+        expect_q <= bank_view(committed_bank);
+      end else if (pop && (pix_hdr_i.abort_valid || pix_hdr_i.frame_start ||
+                           pix_hdr_i.frame_end)) begin
+        pixels_q <= 1'b0;
+      end
+
+      if (own_row_r) row_r_q <= 1'b1;
+
+      if (own_end) sweeps_q <= 1'b1;
+      else if (u_former.flush_close && sweeps_q) sweeps_q <= 1'b0;
+      if (u_former.abort_park && pixels_q) parked_q <= 1'b1;
+      else if (u_former.late_alloc) parked_q <= 1'b0;
+
+      if (u_former.alloc) mark_q[u_former.tail_q] <= own_step;
+
+      if (own_pop) begin
+        if (u_former.step_q[u_former.head_q].kind == 2'd0) begin
+          window_q <= 1'b1;
+        end else begin
+          window_q    <= 1'b0;
+          token_due_q <= 1'b1;
+        end
+      end
+      if (own_token && eof_ready) token_due_q <= 1'b0;
+
+      if (own_final || own_early || own_end) live_q <= 1'b1;
+      if ((own_final && final_ready_i) || (own_early && early_ready_i)) work_q <= 1'b1;
+      if ((own_token && !work_q) || own_token_done) live_q <= 1'b0;
+    end
+  end
+
+  // Helper state: W is done with its bank, the window regs last took a marker,
+  // and the former has read a pixel of W
+  logic [STEP_DEPTH-1:0] occupied;
+  logic                  finished_q;
+  logic                  after_marker_q;
+  logic                  read_q;
+  logic [           1:0] head_slot;
+
+  always_comb begin
+    for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+      occupied[i] = (3'(2'(i - 32'(u_former.head_q))) < u_former.count_q);
+    end
+  end
+
+  assign head_slot = u_former.head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q     <= 1'b0;
+      after_marker_q <= 1'b1;
+      read_q         <= 1'b0;
+    end else begin
+      if ((own_token && !work_q) || own_token_done) finished_q <= 1'b1;
+      if (u_former.step_pop) after_marker_q <= u_former.step_q[head_slot].kind != 2'd0;
+      if (u_former.pix_read_gnt && pixels_q) read_q <= 1'b1;
+    end
+  end
+
+  // The lemmas task proves the parity group for every depth. The bank group
+  // did not converge that way, so the bounded task checks both groups.
+`ifdef COMMIT_BOUNDED
+`define COMMIT_LEMMA(x) assert (x)
+`define COMMIT_GOAL(x) assert (x)
+`else
+`define COMMIT_LEMMA(x) assert (x)
+`define COMMIT_GOAL(x)
+`endif
+
+  always_comb begin
+    if (rst_ni) begin
+      // W's frame-start pixel loads the bank of W's parity, and W's steps,
+      // window, jobs and flush all carry that parity
+      if (own_open) `COMMIT_LEMMA(bank_load);
+      if (pixels_q && !u_former.abort_done_q) begin
+        `COMMIT_LEMMA(u_former.in_frame_q && (u_former.parity_q == parity_q));
+      end
+      for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+        if (occupied[i] && mark_q[i]) `COMMIT_LEMMA(u_former.step_q[i].parity == parity_q);
+      end
+      if (window_q) `COMMIT_LEMMA(u_former.u_regs.parity_q == parity_q);
+      if (own_final) `COMMIT_LEMMA(final_job.parity == parity_q);
+      if (own_early) `COMMIT_LEMMA(early_job.parity == parity_q);
+      if (sweeps_q && u_former.flush_q) `COMMIT_LEMMA(u_former.flush_parity_q == parity_q);
+
+      // Nothing reads W's bank before W has a pixel in row R, which is where
+      // the front proof vouches for what W loaded
+      if (reads_bank) `COMMIT_LEMMA(row_r_seen);
+
+      // Helpers of the bank group: the window holds no job or work between a
+      // marker and the next column, and W's steps run on behind another
+      // frame's marker up to W's own.
+      if (after_marker_q) begin
+        `COMMIT_GOAL(!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
+                     (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
+      end
+      if (window_q) `COMMIT_GOAL(!after_marker_q);
+      for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+        if (occupied[i] && mark_q[i]) begin
+          if (2'(i) == head_slot) begin
+            `COMMIT_GOAL(window_q || after_marker_q);
+          end else begin
+            `COMMIT_GOAL(mark_q[2'(i-1)] || (u_former.step_q[2'(i-1)].kind != 2'd0));
+          end
+        end
+        if (window_q && occupied[i] && (2'(i) == head_slot)) `COMMIT_GOAL(mark_q[i]);
+      end
+
+      // No marker of another frame closes W's bank, and no token of another
+      // frame with work and W's parity is on its way
+      if (read_q && !finished_q) begin
+        for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+          if (occupied[i] && !mark_q[i] && (u_former.step_q[i].kind != 2'd0) &&
+              (u_former.step_q[i].parity == parity_q)) begin
+            `COMMIT_GOAL(!u_former.step_q[i].row_r_seen);
+          end
+        end
+        if (u_former.late_q && !parked_q && (u_former.late_step_q.parity == parity_q)) begin
+          `COMMIT_GOAL(!u_former.late_step_q.row_r_seen);
+        end
+        if (u_former.u_regs.eof_valid_q && !token_due_q &&
+            (u_former.u_regs.eof_q.parity == parity_q)) begin
+          `COMMIT_GOAL(!u_former.u_regs.eof_q.had_work);
+        end
+      end
+      if (read_q && !finished_q && !own_token) begin
+        `COMMIT_GOAL(u_former.busy_q[parity_q] || (u_former.read_done_q && pixels_q));
+      end
+
+      // W's token carries its parity and work, and W's bank stays busy until
+      // the token releases it
+      if (token_due_q) begin
+        `COMMIT_GOAL(u_former.u_regs.eof_valid_q && (u_former.u_regs.eof_q.parity == parity_q) &&
+                     (u_former.u_regs.eof_q.had_work == work_q));
+      end
+      if (window_q) `COMMIT_GOAL(u_former.u_regs.had_work_q == work_q);
+      if (live_q && !finished_q && !own_token) begin
+        `COMMIT_GOAL(u_former.busy_q[parity_q] ||
+                     (u_former.read_done_q && pix_valid_i && pixels_q && !pix_hdr_i.abort_valid));
+      end
+      for (int unsigned j = 0; j < TOKENS; j++) begin
+        if (read_q && !finished_q && (32'(token_count_q) > j) && !token_watched_q[j] &&
+            token_work_q[j]) begin
+          `COMMIT_GOAL(token_parity_q[j] != parity_q);
+        end
+      end
+      if (own_token) `COMMIT_GOAL((eof.parity == parity_q) && (eof.had_work == work_q));
+
+      // The bank holds what W loaded until W's token has left the scorer
+      if (reads_bank) `COMMIT_GOAL(bank_view(bank[0][parity_q]) == expect_q);
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (rst_ni) begin
+      cover (own_final && final_ready_i);
+      cover (own_end);
+      cover (own_token_done && work_q);
+      cover (live_q && bank_load);
+      cover (finished_q && work_q && bank_load && (bank_load_parity == parity_q));
+    end
+  end
+
+endmodule
