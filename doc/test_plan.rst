@@ -64,9 +64,8 @@ Top-level scenes
      - in the suite
    * - every error cause during a flush and right after a frame start, with
        another head streaming
-     - isolation of errors between heads
-     - partly (``two_heads``, ``errors`` at two heads); the full matrix is
-       planned
+     - isolation of errors between heads (``error_matrix``)
+     - in the suite
    * - truncation while other heads are busy (SR-3)
      - the scored set does not depend on load (``review_abort_load``)
      - in the suite
@@ -80,9 +79,26 @@ Top-level scenes
      - committed set survives the rewind (``review_commit_rewind``)
      - in the suite
    * - shadow write and arm write in the commit cycle (DR-10)
-     - commit atomicity
-     - register-file unit test only; scene files cannot place an access in
-       the commit cycle
+     - commit atomicity (``commit_race``)
+     - in the suite
+   * - frames of another width without blanking at ``P = 2 x NUM_HEADS``
+     - flush sweeps meet the next frame (``b2b_narrower``, ``b2b_wider``,
+       ``b2b_equal``, ``b2b_narrower_slow``)
+     - in the suite; the narrower cases fail, listed as known issues
+   * - reconfiguration, truncation in rows 0 to 2 and ``ENABLE`` toggles
+       with another head streaming
+     - isolation and commit per frame (``reconfig_b2b``, ``truncate_rows``,
+       ``enable_toggle``)
+     - in the suite
+   * - last echo a ghost, in remove mode and under a ghost-first drop
+     - last-of-pixel after removal and drops, exact drop counts
+       (``ghost_last``, ``ghost_drop``)
+     - in the suite
+   * - resets at a frame start, in mid-frame, during a flush and with the
+       egress stalled
+     - reset isolation, ready, a beat and an access in the first cycle
+       (``reset_matrix``)
+     - in the suite
    * - amplitude zero with and without zero margin (DR-11)
      - confidence zero cases at the top (``review_zero_amp``)
      - in the suite
@@ -105,3 +121,151 @@ Unit testbenches
      - admission rule, ghost-first drops, last bit, order, reserve
    * - register file
      - reset values, access types, errors, commit, counters, interrupt
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` counts the design's lines, branches and
+cover points, and every run writes its counts into the build folder
+(``coverage/`` for the top-level scenes, ``unit/<unit>/coverage/`` for the unit
+builds). ``make coverage`` only merges these files and reads the merged report
+with ``dv/coverage.py``, so the regression runs once. Only passing runs count,
+and the four-state runs count nothing.
+
+A line is a source line of one of Verilator's statement blocks, and a branch is
+one arm of an ``if``, a ``case`` or a ``?:``. Both are merged over instances,
+builds and runs, and testbench code is not counted. Each RTL file and the total
+must reach 90 % of their lines and of their branches. An exclusion names its
+lines and gives its reason in ``dv/coverage_waivers.txt``, and the report lists
+every line and arm still uncovered.
+
+Cover points
+~~~~~~~~~~~~
+
+Cover points are ``BSU_COVER`` properties in the RTL and cover groups in
+``dv/tb/bsu_tb_cover.sv``, which is bound into the top-level testbench. Verilator
+counts both. The target fails on every point of this table that is missing from
+the data or never hit. A pattern with ``*`` stands for every point or bin that
+it matches, and a bin that no build can reach is waived by name.
+
+A property inside a ``for`` generate loop is one point in Verilator's data, so a
+point that must be hit per head is written as a cross with the head.
+
+The error cross samples the ingress at the beat (or the cycle) that raises the
+error, and takes its phase in this order:
+
+* ``flush`` when the head's window former is running the flush of a frame,
+* ``after_start`` when the frame in progress has not yet finished row 0,
+* ``mid_frame`` when it has.
+
+Errors outside a frame (a long frame, or a frame start refused without a frame
+in progress) have no phase bin. A long-frame error always meets a complete
+frame, so its ``mid_frame`` and ``after_start`` bins are waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What it shows
+     - Hit by
+   * - ``cg_head_error.x_cause_phase.*``
+     - every error cause in mid-frame, during a flush and right after a frame
+       start
+     - ``error_matrix`` and ``enable_toggle``, except a disable in row 0
+       (``disable_clear_x_after_start``)
+   * - ``cov_commit_same_cycle_write``
+     - a commit in the same cycle as a shadow write
+     - not in the RTL yet
+   * - ``cov_shadow_write_at_commit``
+     - a shadow write in the cycle of an armed commit
+     - register-file unit test
+   * - ``cov_arm_write_at_commit``
+     - an arm write in the cycle of an armed commit
+     - register-file unit test
+   * - ``cov_unarmed_frame``
+     - a frame start without an armed shadow
+     - not in the RTL yet
+   * - ``cov_abort_behind_flush``
+     - an abort parked behind a flush
+     - not in the RTL yet
+   * - ``cov_write_behind_sweep``
+     - a write of the next frame behind a flush sweep
+     - not in the RTL yet
+   * - ``cov_flush_dda``
+     - the paced flush path
+     - not in the RTL yet
+   * - ``cov_final_wait_bound``
+     - a final that waits within one cycle of its bound
+     - ``latency_in_phase``
+   * - ``cov_early_wait_bound``
+     - early work that waits within one cycle of its bound
+     - ``latency_in_phase``
+   * - ``cg_egress_drop.x_head_kind.*``
+     - ghost-first and whole-pixel drops of every head
+     - ``ghost_drop`` and ``stall_frame`` at four heads, except head 3
+   * - ``cov_drop_ghost``
+     - a ghost-first drop
+     - not in the RTL yet
+   * - ``cov_drop_pixel``
+     - a whole-pixel drop
+     - not in the RTL yet
+   * - ``cov_page_reuse``
+     - a freed egress page taken again
+     - not in the RTL yet
+   * - ``cov_cut_through``
+     - a record that leaves through the cut-through path
+     - not in the RTL yet
+   * - ``cov_prefetch``
+     - a pixel that leaves through the prefetch path
+     - not in the RTL yet
+   * - ``cov_mode_off_ghost``
+     - a ghost in mode off
+     - ``modes``
+   * - ``cov_mode_flag_ghost``
+     - a ghost in mode flag
+     - ``modes``
+   * - ``cov_mode_remove_ghost``
+     - a ghost in mode remove
+     - ``modes``
+   * - ``cov_conf_0``
+     - confidence 0
+     - ``review_zero_amp``
+   * - ``cov_conf_128``
+     - confidence 128
+     - ``review_zero_amp``
+   * - ``cov_conf_255``
+     - confidence 255
+     - ``review_zero_amp``
+   * - ``cov_abort_with_start``
+     - an abort marker and a frame-start beat in the same cycle
+     - ``errors``
+   * - ``cov_marker_waits``
+     - an abort marker that waits for room in the pixel FIFO
+     - ``random_multihead_drops``, ingress unit test
+   * - ``cov_refused_start``
+     - a frame start refused for lack of room
+     - ingress unit test
+   * - ``cov_partial_pixel_thrown``
+     - an abort that throws away valid beats of a partial pixel
+     - ``random_multihead_drops``, ingress unit test
+   * - ``cov_discard_backlog``
+     - discard pulses that are held back and counted later
+     - ``random_multihead_drops``, ingress unit test
+   * - ``cov_disable_with_beat``
+     - an enable clear in the cycle of a beat of the frame
+     - none yet
+   * - ``cov_start_line_end``
+     - a line end on a frame-start beat, which is ignored
+     - ingress unit test
+   * - ``cov_watch_ended``
+     - a beat while disabled that ends the long-frame check
+     - ``random_multihead_drops``, ingress unit test
+   * - ``cov_intensity_tie``
+     - two saturated echoes of equal intensity
+     - ``sat_second_echo``
+   * - ``cov_irq_clear_meets_event``
+     - an interrupt clear in the cycle of a new event
+     - register-file unit test
+   * - ``cov_count_clear_meets_error``
+     - an error-counter clear in the cycle of an error
+     - register-file unit test

@@ -27,6 +27,9 @@ RUN_LIMIT_S = 3600
 
 ERROR_PATTERN = re.compile(r"%Error|assertion \S+ failed|FATAL", re.IGNORECASE)
 
+# Line, branch and cover-point counters of the Verilator builds
+COVERAGE_FLAGS = ("--coverage-line", "--coverage-user", ROOT / "dv" / "coverage.vlt")
+
 
 @dataclass(frozen=True)
 class Build:
@@ -177,12 +180,14 @@ def generate(scene, build_dir):
     return time.time() - start
 
 
-def verilator_build(build, build_dir, compiled, rtl_list):
+def verilator_build(build, build_dir, compiled, rtl_list, coverage, jobs):
     out = build_dir / "verilator" / build.name
     out.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "0",
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", jobs,
                "--timescale", "1ns/1ps", "--x-initial", "unique", "--x-assign", "unique",
                "-f", rtl_list, "-f", TB_LIST, "--top-module", "bsu_tb", "--Mdir", out]
+    if coverage:
+        command += COVERAGE_FLAGS
     command += [f"-G{name}={value}" for name, value in build.parameters().items()]
     code, _ = run_command(command, build_dir / "logs" / f"verilator_{build.name}.log",
                           COMPILE_LIMIT_S)
@@ -192,15 +197,29 @@ def verilator_build(build, build_dir, compiled, rtl_list):
                             f"{last_line(build_dir / 'logs' / f'verilator_{build.name}.log', ERROR_PATTERN)}")
 
 
-def run_verilator(scene, build_dir, limit, trace):
+def coverage_file(scene, build_dir):
+    return build_dir / "coverage" / f"{scene.folder.name}.dat"
+
+
+def run_verilator(scene, build_dir, limit, trace, coverage):
     binary = build_dir / "verilator" / scene.build.name / "Vbsu_tb"
     log = build_dir / "runs" / f"{scene.folder.name}.verilator.log"
     command = [binary, f"+scene={scene.folder}", "+verilator+rand+reset+2",
                f"+verilator+seed+{max(scene.seed, 1)}"]
     if trace:
         command.append("+trace")
+    if coverage:
+        # Without the plusarg the counters would land in the working directory
+        data = coverage_file(scene, build_dir)
+        data.parent.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     code, seconds = run_command(command, log, limit)
-    return (*judge(code, log, limit), seconds, log)
+    status, reason = judge(code, log, limit)
+    if coverage and status != "PASS":
+        # Only passing runs count towards coverage
+        coverage_file(scene, build_dir).unlink(missing_ok=True)
+    return status, reason, seconds, log
 
 
 def run_sim4(scene, build_dir, limit, trace, rtl_list):
@@ -237,6 +256,9 @@ def main():
                         help="wall-clock limit per run in seconds")
     parser.add_argument("--rtl-list", default=str(RTL_LIST), help="design file list")
     parser.add_argument("--trace", action="store_true", help="print every record and access")
+    parser.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
+                        help="Verilator builds count lines, branches and cover points "
+                             "into BUILD/coverage (on by default)")
     args = parser.parse_args()
     build_dir = Path(args.build_dir).resolve()
     simulators = SIMULATORS if args.sim == "both" else (args.sim,)
@@ -258,6 +280,12 @@ def main():
     active = [scene for scene in scenes if not scene.later]
     skipped = (len(scenes) - len(active)) * len(simulators)
     workers = max(args.j, 1)
+    coverage = args.coverage and "verilator" in simulators
+
+    # A full run replaces the coverage data of earlier runs
+    if coverage and not args.only:
+        for stale in (build_dir / "coverage").glob("*.dat"):
+            stale.unlink()
 
     # Scenes and builds
     with ThreadPoolExecutor(max_workers=workers) as pool:
@@ -266,8 +294,12 @@ def main():
     for scene in active:
         builds.setdefault(scene.build, Compiled())
     if "verilator" in simulators:
-        with ThreadPoolExecutor(max_workers=min(workers, len(builds) or 1)) as pool:
-            list(pool.map(lambda item: verilator_build(item[0], build_dir, item[1], rtl_list),
+        # Builds in parallel share the -j budget between them
+        parallel = min(workers, len(builds) or 1)
+        jobs = max(workers // parallel, 1)
+        with ThreadPoolExecutor(max_workers=parallel) as pool:
+            list(pool.map(lambda item: verilator_build(item[0], build_dir, item[1], rtl_list,
+                                                       coverage, jobs),
                           builds.items()))
 
     def run(job):
@@ -278,7 +310,8 @@ def main():
         if simulator == "verilator":
             if not compiled.ok:
                 return Result(scene, simulator, "FAIL", 0.0, compiled.problem)
-            status, reason, seconds, log = run_verilator(scene, build_dir, args.timeout, args.trace)
+            status, reason, seconds, log = run_verilator(scene, build_dir, args.timeout, args.trace,
+                                                         coverage)
         else:
             # The first run of a build fills the simulator's cache alone
             with compiled.lock:

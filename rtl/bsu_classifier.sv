@@ -245,4 +245,11 @@ module bsu_classifier
                           && $stable(pix_echoes_o)), clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_controls_known, {pixel_room_o, pix_valid_o, push}, clk_i, rst_ni)
 
+  // Cover points
+  `BSU_COVER(cov_marker_waits, pending_q, clk_i, rst_ni)
+  `BSU_COVER(cov_abort_with_start, abort_valid_q && beat_valid_q, clk_i, rst_ni)
+  `BSU_COVER(cov_intensity_tie,
+             beat_valid_q && saturated && best_base.present && (intensity == best_base.intensity),
+             clk_i, rst_ni)
+
 endmodule

@@ -316,4 +316,12 @@ module bsu_ingress
                 clk_i, rst_ni)
   end
 
+  // Cover points
+  `BSU_COVER(cov_refused_start, frame_start && !pixel_room_i, clk_i, rst_ni)
+  `BSU_COVER(cov_disable_with_beat, disable_abort && in_valid_q, clk_i, rst_ni)
+  `BSU_COVER(cov_partial_pixel_thrown, abort_valid_o && (partial_valid_q != '0), clk_i, rst_ni)
+  `BSU_COVER(cov_discard_backlog, live_discard && (backlog_q != '0), clk_i, rst_ni)
+  `BSU_COVER(cov_watch_ended, in_valid_q && frame_complete && !enable_i, clk_i, rst_ni)
+  `BSU_COVER(cov_start_line_end, frame_start && in_user_q.line_end, clk_i, rst_ni)
+
 endmodule

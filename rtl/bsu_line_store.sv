@@ -117,4 +117,8 @@ module bsu_line_store
   `BSU_ASSERT(a_one_access, $onehot0(gnt_o), clk_i, rst_ni)
   `BSU_ASSERT(a_slot_onehot, $onehot(slot_q), clk_i, rst_ni)
 
+  // Cover points
+  `BSU_COVER(cov_every_head_requests, &req_i, clk_i, rst_ni)
+  `BSU_COVER(cov_write_then_read, |(gnt_o & ~we_i) && $past(|(gnt_o & we_i)), clk_i, rst_ni)
+
 endmodule

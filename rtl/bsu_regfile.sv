@@ -279,4 +279,7 @@ module bsu_regfile
   `BSU_ASSERT(a_irq_from_status, irq_o == |(irq_status_q & irq_enable_q), clk_i, rst_ni)
   // verilog_format: on
 
+  // Cover points
+  `BSU_COVER(cov_irq_clear_meets_event, |(irq_clear & irq_event), clk_i, rst_ni)
+
 endmodule

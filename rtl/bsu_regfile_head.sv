@@ -405,4 +405,14 @@ module bsu_regfile_head
   `BSU_ASSERT_KNOWN(a_geom_next_known, geom_next_o, clk_i, rst_ni)
   // verilog_format: on
 
+  // Cover points
+  // verilog_format: off
+  `BSU_COVER(cov_shadow_write_at_commit,
+             commit_take && |(write_word & (word_range(GEOMETRY, W_SHIFT - GEOMETRY + 1) |
+                                            COEF_MAP | ITABLE_MAP)), clk_i, rst_ni)
+  `BSU_COVER(cov_arm_write_at_commit, commit_take && arm_set, clk_i, rst_ni)
+  `BSU_COVER(cov_count_clear_meets_error,
+             |(write_word[ERR_EXTRA_ECHO+:ERROR_COUNTERS] & error_hit), clk_i, rst_ni)
+  // verilog_format: on
+
 endmodule

@@ -15,15 +15,17 @@ WALL_LIMIT_S = 1200
 TARGETS = ("test", "sim")
 
 
-def run_unit(name, target, build):
+def run_unit(name, target, build, coverage):
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
     log = out / f"{target}.log"
+    command = ["make", "-C", str(UNIT_DIR / name), target, f"BUILD_DIR={out}"]
+    if not coverage:
+        command.append("COVERAGE=")
     start = time.time()
     with open(log, "w") as handle:
         try:
-            code = subprocess.run(["make", "-C", str(UNIT_DIR / name), target, f"BUILD_DIR={out}"],
-                                  stdout=handle, stderr=subprocess.STDOUT,
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=WALL_LIMIT_S).returncode
         except subprocess.TimeoutExpired:
             handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
@@ -36,6 +38,10 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "unit"))
     parser.add_argument("--only")
     parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8))
+    parser.add_argument("--targets", default=",".join(TARGETS),
+                        help="comma-separated make targets (test is Verilator, sim four-state)")
+    parser.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
+                        help="Verilator builds write coverage data into BUILD/NAME/coverage")
     args = parser.parse_args()
     build = Path(args.build_dir).resolve()
 
@@ -47,9 +53,17 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    jobs = [(name, target) for name in names for target in TARGETS]
+    targets = [target for target in args.targets.split(",") if target]
+    unknown = [target for target in targets if target not in TARGETS]
+    if unknown or not targets:
+        print(f"unknown target {' '.join(unknown)}; choose from {', '.join(TARGETS)}")
+        print("0 passed, 1 failed")
+        return 1
+
+    jobs = [(name, target) for name in names for target in targets]
     with ThreadPoolExecutor(max_workers=args.j) as pool:
-        results = list(pool.map(lambda job: run_unit(job[0], job[1], build), jobs))
+        results = list(pool.map(lambda job: run_unit(job[0], job[1], build, args.coverage),
+                                jobs))
 
     failed = 0
     for name, target, ok, secs, log in results:

@@ -6,6 +6,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/engine
 SEED ?= 1
 
+# Line, branch and cover-point counters, one data file per build under coverage/
+COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+
 SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/unit/engine/unit.f)))
 RANDOM_INIT := bsu_scheduler bsu_scorer bsu_scorer_lane
 
@@ -15,10 +18,11 @@ test: $(BUILD_DIR)/test.pass
 
 $(BUILD_DIR)/test.pass: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj
-	mkdir -p $(BUILD_DIR)
+	mkdir -p $(BUILD_DIR)/coverage
 	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_engine \
-		--Mdir $(BUILD_DIR)/obj -o tb $(SOURCES)
-	$(BUILD_DIR)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +engine_seed=$(SEED) \
+		$(COVERAGE) --Mdir $(BUILD_DIR)/obj -o tb $(SOURCES)
+	$(BUILD_DIR)/obj/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(BUILD_DIR)/coverage/test.dat +engine_seed=$(SEED) \
 		| tee $(BUILD_DIR)/test.log
 	grep -q '^TEST PASSED' $(BUILD_DIR)/test.log
 	touch $@

@@ -6,6 +6,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/former
 SEED ?= 1
 
+# Line, branch and cover-point counters, one data file per build under coverage/
+COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+
 SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/unit/former/unit.f)))
 RANDOM_INIT := bsu_sram_1p bsu_line_store bsu_window_former bsu_window_regs
 
@@ -24,11 +27,12 @@ sim: $(addprefix $(BUILD_DIR)/sim_,$(BUILDS))
 
 $(BUILD_DIR)/test_%: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj_$*
-	mkdir -p $(BUILD_DIR)
-	mkdir -p $(BUILD_DIR)
+	mkdir -p $(BUILD_DIR)/coverage
 	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_former \
-		$(addprefix -G,$(PARAMS_$*)) -GSEED=$(SEED) --Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES)
-	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) | tee $@.log
+		$(addprefix -G,$(PARAMS_$*)) -GSEED=$(SEED) $(COVERAGE) --Mdir $(BUILD_DIR)/obj_$* -o tb \
+		$(SOURCES)
+	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(BUILD_DIR)/coverage/$*.dat | tee $@.log
 	grep -q '^TEST PASSED' $@.log
 	touch $@
 

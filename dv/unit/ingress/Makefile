@@ -5,6 +5,10 @@ SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/ingress
 SEED ?= 1
+
+# Line, branch and cover-point counters, one data file per build under coverage/
+COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+
 ECHO_COUNTS := 1 3 4
 
 SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/unit/ingress/unit.f)))
@@ -18,11 +22,11 @@ sim: $(addprefix $(BUILD_DIR)/sim_,$(ECHO_COUNTS))
 
 $(BUILD_DIR)/test_%: $(SOURCES)
 	rm -rf $(BUILD_DIR)/obj_$*
-	mkdir -p $(BUILD_DIR)
-	mkdir -p $(BUILD_DIR)
+	mkdir -p $(BUILD_DIR)/coverage
 	verilator --binary --timing --assert -j 2 -CFLAGS -O0 -I$(ROOT)/rtl --top-module tb_ingress \
-		-GECHOES=$* -GSEED=$(SEED) --Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES)
-	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) | tee $@.log
+		-GECHOES=$* -GSEED=$(SEED) $(COVERAGE) --Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES)
+	$(BUILD_DIR)/obj_$*/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(BUILD_DIR)/coverage/$*.dat | tee $@.log
 	grep -q '^TEST PASSED' $@.log
 	touch $@
 

@@ -6,6 +6,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit/regfile
 SEED ?= 1
 
+# Line, branch and cover-point counters, one data file per build under coverage/
+COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
+
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/unit/regfile/regfile_tb.f))
 DPI := $(ROOT)/dv/unit/regfile/bsu_regs_dpi.c
 RTL := $(filter $(ROOT)/rtl/%,$(SOURCES))
@@ -29,10 +32,11 @@ test: $(addprefix $(BUILD_DIR)/run_,$(CONFIGS))
 
 $(BUILD_DIR)/run_%: $(SOURCES) $(DPI) $(ROOT)/sw/bsu_regs.h
 	rm -rf $(BUILD_DIR)/obj_$*
-	mkdir -p $(BUILD_DIR)
-	verilator $(VERILATOR_FLAGS) $(call params,$(subst _, ,$*)) --Mdir $(BUILD_DIR)/obj_$* \
-		-o tb $(SOURCES) $(DPI)
-	$(BUILD_DIR)/obj_$*/tb +verilator+seed+$(SEED) | tee $@.log
+	mkdir -p $(BUILD_DIR)/coverage
+	verilator $(VERILATOR_FLAGS) $(COVERAGE) $(call params,$(subst _, ,$*)) \
+		--Mdir $(BUILD_DIR)/obj_$* -o tb $(SOURCES) $(DPI)
+	$(BUILD_DIR)/obj_$*/tb +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(BUILD_DIR)/coverage/$*.dat | tee $@.log
 	grep -q '^PASS' $@.log
 	touch $@
 
