@@ -15,13 +15,13 @@ GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-unit test-top elab formal mutants synth clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-model test-unit test-top test-header elab formal mutants quality synth pnr signoff clean
 
 all: lint test elab
 
 ci: lint test elab formal mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
@@ -35,7 +35,12 @@ lint-slang:
 	  slang -q -f $(RTL_F) --top $(TOP) $$gparams; \
 	done
 
-test: test-model test-unit test-top
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
+
+lint-format:
+	@set -e; for f in $(FORMAT_FILES); do verible-verilog-format --verify $$f > /dev/null; done
+
+test: test-model test-unit test-top test-header
 
 test-model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
@@ -46,17 +51,33 @@ test-unit:
 test-top:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD) -j $(JOBS)
 
+test-header:
+	$(MAKE) -C dv/header test sim BUILD_DIR=$(abspath $(BUILD))/header
+
 elab:
 	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab
 
 formal:
 	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal -j $(JOBS)
 
+quality:
+	$(PYTHON) dv/quality.py --build-dir $(BUILD)/quality -j $(JOBS)
+
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(SYNTH) $(RTL_F) $(TOP) syn/bsu.sdc $(BUILD)/synth
+
+pnr:
+	$(LAYOUT) pnr/config.mk $(BUILD)/pnr
+	$(PYTHON) pnr/check_reports.py $(BUILD)/pnr/flow
+
+signoff:
+	@status=0; \
+	$(EQUIV) pnr/config.mk $(BUILD)/pnr || status=1; \
+	$(PYTHON) pnr/gate_sim.py $(BUILD)/pnr/synth/$(TOP).v --build-dir $(BUILD)/pnr/gates || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
