@@ -693,6 +693,10 @@ def rows_of(picked, first_id):
 
 def check(rows):
     failures = 0
+    retired = [row for row in rows if row["status"].startswith("retired")]
+    rows = [row for row in rows if not row["status"].startswith("retired")]
+    for row in retired:
+        print(f"{row['id']}  retired")
     for row in rows:
         path = ROOT / row["file"]
         if not path.exists():

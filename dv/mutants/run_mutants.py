@@ -219,7 +219,13 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
 
+    # A row whose line left the RTL stays in the table as a record, and a new
+    # draw is added in its place.
     mutants = read_table(args.table)
+    for mutant in mutants:
+        if mutant.status.startswith("retired"):
+            print("%s retired, %s" % (mutant.ident, mutant.status.split(":", 1)[-1].strip()))
+    mutants = [m for m in mutants if not m.status.startswith("retired")]
     if args.only:
         wanted = set(args.only)
         unknown = wanted - {m.ident for m in mutants}
@@ -268,6 +274,10 @@ def main():
         elif verdict == "survived" and waived(mutant):
             ok = True
             verdict = "survived, " + mutant.status.split(":")[0]
+        elif verdict == "survived" and mutant.status.startswith("known"):
+            # Listed in dv/known_issues.txt until it gets a test or a proof
+            ok = True
+            verdict = "survived, known issue"
         else:
             ok = False
         passed += ok
