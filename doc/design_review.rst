@@ -154,3 +154,39 @@ Second review
      - A frame is complete at its last line end. Later stray beats are a
        counted long-frame error that aborts nothing.
      - Scene ``review_after_complete``.
+   * - SR-5
+     - A frame much narrower than the one before it, sent with no blanking at
+       a pixel interval of 2 x NUM_HEADS, overflows its pixel FIFO, because
+       its row R waits for both flush sweeps over the old width at one
+       line-store slot in NUM_HEADS cycles.
+     - frame lost
+     - Open. Either the flush must keep pace with the next frame's rows or the
+       specification must ask for blanking after a wider frame.
+     - Scenes ``b2b_narrower``, ``b2b_narrower_slow``, ``flush_narrow`` and
+       ``random_multihead_wide``, all listed in ``dv/known_issues.txt``.
+   * - SR-6
+     - The egress frame counters took the admission verdict in the same cycle
+       (38 gate levels), and the six-entry staging FIFO read through an index
+       that could name unused entries on the path into the link table.
+     - timing
+     - Counters add the verdict one cycle later and the pending pixel joins a
+       publication in that cycle. Staging and verdict queues shift, with the
+       front always in entry 0.
+     - Egress unit test publications, ``a_admission_balance``, ``a_stage_room``,
+       ``a_verdict_room`` and the ``egress_admit`` proofs.
+   * - SR-7
+     - The egress reader looked up the page link inside its grant logic (32
+       levels), and the arbiter tested for work through a 12-bit sum (29
+       levels).
+     - timing
+     - The link is followed from the request register in the next cycle, and
+       the buffer gives the arbiter a one-bit waiting flag per head.
+     - ``a_fill_data``, ``egress_pages`` proofs, ``cov_page_reuse`` and the
+       unit test's share check.
+   * - SR-8
+     - Handshake outputs and the interrupt came out of flops that are only
+       cleared at the first clock edge when the reset synchronizer powers up
+       released, so they could be high before that edge.
+     - protocol
+     - The top gates them with the synchronized reset.
+     - Every top-level run checks the outputs at the first edge.
