@@ -48,15 +48,22 @@ The test command, which CI runs through `.ci/run`, is
 make -k ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
-`make test` (reference-model tests, unit testbenches and the top-level scenes
-in the four-state simulator and in Verilator) and `make elab` (the synthesis
-tool reads the whole design and refuses latches, loops and undriven or
-multiply driven nets), `make formal` (SymbiYosys proofs, see
-`formal/README.rst`) and `make mutants` (the deliberate test bugs of
-`dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its
-unit test). `make synth` runs synthesis and timing outside CI. The vendor tools
-behind these targets are described in `tools/README.rst`.
+It runs `make lint` (Verilator `-Wall` and slang on every shipped build, and
+the formatter's check of the RTL and the testbench), `make test`
+(reference-model tests, unit testbenches, the top-level scenes in the
+four-state simulator and in Verilator, and the register-header test through
+DPI), `make elab` (the synthesis tool reads the whole design and refuses
+latches, loops and undriven or multiply driven nets), `make formal`
+(SymbiYosys proofs, see `formal/README.rst`) and `make mutants` (the
+deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the
+RTL and run against its unit test). The Verilator runs of `make test` also
+count lines, branches and cover points, which `dv/coverage.py` reads.
+
+Outside CI, `make quality` measures the masking quality on the RTL's output,
+`make synth` synthesizes and times the default build, `make pnr` lays out a
+reduced build (see `pnr/README.rst`) and `make signoff` runs the equivalence
+check and the gate-level runs. The vendor tools behind these targets are
+described in `tools/README.rst`.
 
 ## Measured results
 
@@ -65,20 +72,27 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 116 of 120 runs pass (60 scenes x 2 simulators); the 4 failing runs are known issues below | `make test` |
-| latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 142 cycles | `python3 dv/measure.py` |
-| same, 2 heads x 4 echoes | at most 160 cycles | 145 cycles | `python3 dv/measure.py` |
-| same, 4 heads x 3 echoes | at most 160 cycles | 148 cycles | `python3 dv/measure.py` |
-| same, 4 heads x 4 echoes | at most 160 cycles | 153 cycles | `python3 dv/measure.py` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 182 of 196 runs pass (98 scene runs x 2 simulators); the 14 failing runs are known issues below | `make test` |
+| latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 144 cycles | `python3 dv/measure.py` |
+| same, 2 heads x 4 echoes | at most 160 cycles | 147 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 3 echoes | at most 160 cycles | 150 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 4 echoes | at most 160 cycles | 155 cycles | `python3 dv/measure.py` |
 | isolation at 5 % egress, 2 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | isolation at 5 % egress, 4 heads: head 1 losses | none | 200 records (known issue) | `make test` (scene `isolation`) |
-| worst setup slack at 96 MHz, slow corner, synthesis layout estimate | at least 0 | +0.44 ns (-1.61 ns with ideal clocks and no repair) | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 106,871 cells (19,896 registers), 3.61 mm2 | `make synth` |
-| mutants killed by their tests | at most two waived | 28 of 30 killed, 2 waived with reasons | `make mutants` |
-| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions | every property, depth stated | 34 of 34 tasks pass; the egress data path and whole-egress checks are bounded (depths in `formal/README.rst`) | `make formal` |
+| halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
+| true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.001 ns by the layout estimate; -1.848 ns with ideal clocks and no repair (known issue) | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 107,586 cells (19,973 registers), 3.61 mm2 | `make synth` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +2.038 / +5.122 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.393 / +0.149 ns | `make pnr` |
+| same: cells, cell area, utilization, wire length | none set | 120,618 cells after routing (96,565 synthesized), 1.75 mm2 plus 0.81 mm2 of macros, 39.3 %, 5.59 m | `make pnr` |
+| same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
+| mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 survivor listed as a known issue; 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
+| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 50 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
-The masking-quality figures (halo and true echoes masked) are not measured on
-the RTL yet, and no layout has been run.
+The layout figures were measured on the RTL before the latest egress and
+commit-check changes and before the reset gating of the handshake outputs;
+`make pnr` has not been rerun since.
 
 ## Known issues
 
@@ -88,7 +102,16 @@ feature not yet built, one line each with its reason. The main ones:
 - At four heads the isolation case loses records of the quiet head at a frame
   end, because the flush of the last two rows runs unpaced once the next frame
   has started.
+- A frame much narrower than the one before it, sent with no blanking at the
+  fastest pixel rate, overflows its pixel FIFO, because the next frame's row R
+  waits for the flush sweeps of the old width at one line-store slot in
+  NUM_HEADS cycles.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
-- Coverage, the masking-quality measurement, the register-header test against
-  the RTL and the layout are not built yet.
+- The coverage target (90 % of lines and branches per unit, every cover point)
+  is not checked in CI yet.
+- The equivalence check of the routed netlist gave no answer on the current
+  RTL (it passed on an earlier state).
+- CI now takes well over the 30-minute aim on eight cores, because every
+  Verilator build counts coverage and the formal list has grown to 50 tasks;
+  its wall time was not measured to the end for this landing.
