@@ -171,20 +171,19 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
    * - ``cg_head_error.x_cause_phase.*``
      - every error cause in mid-frame, during a flush and right after a frame
        start
-     - ``error_matrix`` and ``enable_toggle``, except a disable in row 0
-       (``disable_clear_x_after_start``)
+     - ``error_matrix``, ``enable_toggle`` and ``random_multihead``
    * - ``cov_commit_same_cycle_write``
      - a commit in the same cycle as a shadow write
-     - not in the RTL yet
+     - ``commit_race``
    * - ``cov_shadow_write_at_commit``
      - a shadow write in the cycle of an armed commit
-     - register-file unit test
+     - ``commit_race``, register-file unit test
    * - ``cov_arm_write_at_commit``
      - an arm write in the cycle of an armed commit
-     - register-file unit test
+     - ``commit_race``, register-file unit test
    * - ``cov_unarmed_frame``
      - a frame start without an armed shadow
-     - not in the RTL yet
+     - ``b2b_equal``
    * - ``cov_abort_behind_flush``
      - an abort parked behind a flush
      - not in the RTL yet
@@ -205,19 +204,19 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - ``ghost_drop`` and ``stall_frame`` at four heads, except head 3
    * - ``cov_drop_ghost``
      - a ghost-first drop
-     - not in the RTL yet
+     - ``ghost_drop``
    * - ``cov_drop_pixel``
      - a whole-pixel drop
-     - not in the RTL yet
+     - ``ghost_drop``
    * - ``cov_page_reuse``
      - a freed egress page taken again
-     - not in the RTL yet
+     - ``latency_in_phase``
    * - ``cov_cut_through``
      - a record that leaves through the cut-through path
-     - not in the RTL yet
+     - ``latency_in_phase``
    * - ``cov_prefetch``
      - a pixel that leaves through the prefetch path
-     - not in the RTL yet
+     - ``ghost_drop``
    * - ``cov_mode_off_ghost``
      - a ghost in mode off
      - ``modes``
@@ -238,28 +237,28 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - ``review_zero_amp``
    * - ``cov_abort_with_start``
      - an abort marker and a frame-start beat in the same cycle
-     - ``errors``
+     - ``errors``, ``truncate_rows``
    * - ``cov_marker_waits``
      - an abort marker that waits for room in the pixel FIFO
-     - ``random_multihead_drops``, ingress unit test
+     - ``error_matrix``, ingress unit test
    * - ``cov_refused_start``
      - a frame start refused for lack of room
      - ingress unit test
    * - ``cov_partial_pixel_thrown``
      - an abort that throws away valid beats of a partial pixel
-     - ``random_multihead_drops``, ingress unit test
+     - ``error_matrix``, ingress unit test
    * - ``cov_discard_backlog``
      - discard pulses that are held back and counted later
-     - ``random_multihead_drops``, ingress unit test
+     - ``error_matrix``, ingress unit test
    * - ``cov_disable_with_beat``
      - an enable clear in the cycle of a beat of the frame
      - none yet
    * - ``cov_start_line_end``
      - a line end on a frame-start beat, which is ignored
-     - ingress unit test
+     - ``error_matrix``, ingress unit test
    * - ``cov_watch_ended``
      - a beat while disabled that ends the long-frame check
-     - ``random_multihead_drops``, ingress unit test
+     - ``enable_toggle``, ingress unit test
    * - ``cov_intensity_tie``
      - two saturated echoes of equal intensity
      - ``sat_second_echo``

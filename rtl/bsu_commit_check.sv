@@ -174,6 +174,8 @@ module bsu_commit_check
   logic                               open_q;
   logic                               open_d;
   logic                               pop;
+  logic                               abort_noted_q;
+  logic                               abort_new;
   logic                               lost_start;
   logic                               frame_start;
   logic                               frame_end;
@@ -196,16 +198,20 @@ module bsu_commit_check
 
   assign pop = pix_valid_i && pix_ready_i;
 
-  // An abort with no frame open ends a frame whose first pixel never reached
-  // the FIFO, so its start is dropped here. A frame-start pixel opens the next.
-  assign lost_start   = pop && pix_hdr_i.abort_valid && !open_q;
+  // The former takes an abort as soon as it sees it and may send its token
+  // before the frame-start pixel of the same entry leaves the FIFO, so we count
+  // the abort in its first cycle at the FIFO output. An abort with no frame
+  // open ends a frame whose first pixel never reached the FIFO, and its start
+  // is dropped here. A frame-start pixel opens the next frame when it leaves.
+  assign abort_new    = pix_valid_i && pix_hdr_i.abort_valid && !abort_noted_q;
+  assign lost_start   = abort_new && !open_q;
   assign frame_start  = pop && pix_hdr_i.pixel_valid && pix_hdr_i.frame_start;
   assign frame_end    = pop && pix_hdr_i.pixel_valid && pix_hdr_i.frame_end;
   assign starts_taken = 2'(lost_start) + 2'(frame_start);
 
   always_comb begin
     open_d = open_q;
-    if (pop && pix_hdr_i.abort_valid) open_d = 1'b0;
+    if (abort_new) open_d = 1'b0;
     if (frame_start) open_d = 1'b1;
     if (frame_end) open_d = 1'b0;
   end
@@ -216,7 +222,9 @@ module bsu_commit_check
       start_read_q  <= '0;
       start_count_q <= '0;
       open_q        <= 1'b0;
+      abort_noted_q <= 1'b0;
     end else begin
+      abort_noted_q <= (abort_noted_q || abort_new) && !pop;
       if (commit_i) start_write_q <= start_write_q + 1'b1;
       start_read_q  <= start_read_q + START_W'(starts_taken);
       start_count_q <= start_count_q + (START_W + 1)'(commit_i) - (START_W + 1)'(starts_taken);
