@@ -2,9 +2,10 @@
 // word from the line store and then writes its own summary and center words into
 // the slots that two ring pointers name, and the words read reach bsu_window_regs
 // in issue order through a short step queue. After a frame's last line we sweep
-// the line store R more times, at the pace of that line until the next frame
-// begins and at full speed after that, while the next frame's first R rows are
-// written behind the sweeps.
+// the line store R more times while the next frame's first R rows are written
+// behind the sweeps. The sweeps keep the pace of that last line until the next
+// frame starts, and from then on keep step with its pixels, so that they end as
+// its row R-1 ends.
 
 `include "bsu_assert.svh"
 
@@ -78,6 +79,16 @@ module bsu_window_former
   // Line times saturate near 11 ms. A slower head only gets a faster flush.
   localparam int unsigned LINE_TIME_W = 20;
   localparam int unsigned PACE_W = LINE_TIME_W + 1;
+  localparam logic [PACE_W:0] LINE_LEFT_MIN = (PACE_W + 1)'(1) - (PACE_W + 1)'(1 << LINE_TIME_W);
+  // The step balance runs from about -COLS^2 to R x COLS^2.
+  localparam int unsigned DDA_W = 2 * COUNT_W + 1;
+  // The pace and step accumulators add in two halves, and the carry out of the
+  // low half enters the high half a cycle later, so no carry chain runs their
+  // full width.
+  localparam int unsigned PACE_LOW_W = PACE_W / 2;
+  localparam int unsigned PACE_HIGH_W = PACE_W + 1 - PACE_LOW_W;
+  localparam int unsigned DDA_LOW_W = DDA_W / 2;
+  localparam int unsigned DDA_HIGH_W = DDA_W - DDA_LOW_W;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
   typedef summary_t [SPAN-1:0] column_t;
@@ -118,6 +129,14 @@ module bsu_window_former
     return (CTR_SLOTS == 1) ? '0 : slot + offset;
   endfunction
 
+  // Sign of a split accumulator whose low half carried last cycle. The high half
+  // never reaches its largest positive value, so a carry can only lift it from
+  // all ones to zero.
+  function automatic logic split_negative(input logic high_msb, input logic high_ones,
+                                          input logic carry);
+    return high_msb && !(high_ones && carry);
+  endfunction
+
   function automatic logic [ECHO_CNT_W-1:0] valid_echoes(input centers_t centers);
     logic [ECHO_CNT_W-1:0] count;
     count = '0;
@@ -145,8 +164,17 @@ module bsu_window_former
   logic      [     STAT_W-1:0] sat_pixels_q;
   logic                        abort_done_q;
   logic                        read_done_q;
-  logic      [LINE_TIME_W-1:0] line_time_q;
+  logic      [       PACE_W:0] line_left_q;
   logic      [            1:0] busy_q;
+
+  // Pixel written last cycle, for the statistics and the flush steps
+  logic                        stat_valid_q;
+  logic                        stat_start_q;
+  logic                        stat_first_q;
+  logic                        stat_end_q;
+  logic                        stat_done_q;
+  logic      [ ECHO_CNT_W-1:0] stat_echoes_q;
+  logic                        stat_sat_q;
 
   // Abort parked behind a flush
   logic                        late_q;
@@ -160,10 +188,21 @@ module bsu_window_former
   logic      [  CTR_PTR_W-1:0] flush_ctr_ptr_q;
   logic      [    SWEEP_W-1:0] sweep_q;
   logic      [      COL_W-1:0] sweep_col_q;
+  logic      [    COUNT_W-1:0] flush_cols_q;
+  logic      [      COL_W-1:0] flush_last_col_q;
   logic                        flush_req_q;
+  logic                        flush_req_seen_q;
   logic                        credit_q;
-  logic      [     PACE_W-1:0] pace_q;
-  logic      [LINE_TIME_W-1:0] pace_line_q;
+  logic      [       PACE_W:0] pace_back_q;
+  logic      [ PACE_LOW_W-1:0] pace_low_q;
+  logic      [PACE_HIGH_W-1:0] pace_high_q;
+  logic                        pace_carry_q;
+  logic                        dda_on_q;
+  logic      [      DDA_W-1:0] dda_cost_q;
+  logic      [      DDA_W-1:0] dda_net_q;
+  logic      [  DDA_LOW_W-1:0] dda_low_q;
+  logic      [ DDA_HIGH_W-1:0] dda_high_q;
+  logic                        dda_carry_q;
   logic      [     STAT_W-1:0] flush_echoes_q;
   logic      [     STAT_W-1:0] flush_sat_q;
 
@@ -204,15 +243,21 @@ module bsu_window_former
 
   // Flush decode
   logic                        flush_reads_left;
-  logic                        flush_rush;
+  logic                        flush_paced;
   logic                        flush_raise;
   logic                        flush_read_gnt;
   logic                        flush_close;
   logic                        sweep_last_col;
-  logic      [     PACE_W-1:0] pace_sum;
-  logic      [       PACE_W:0] pace_over;
   logic                        pace_tick;
-  logic      [LINE_TIME_W-1:0] line_time_floor;
+  logic      [       PACE_W:0] line_back;
+  logic      [       PACE_W:0] pace_step;
+  logic      [   PACE_LOW_W:0] pace_low_sum;
+  logic                        dda_start;
+  logic                        dda_spend;
+  logic      [      DDA_W-1:0] dda_step;
+  logic      [    DDA_LOW_W:0] dda_low_sum;
+  logic      [      DDA_W-1:0] dda_first;
+  logic                        dda_ready;
 
   // Queue traffic
   logic                        alloc;
@@ -237,8 +282,11 @@ module bsu_window_former
   assign center_row = (32'(pix_hdr_i.row) >= R);
 
   // A new row k below R may overwrite column c only after flush sweep k read it.
-  assign swept = !flush_q || (32'(sweep_q) > 32'(pix_hdr_i.row)) ||
-                 ((32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q > pix_hdr_i.col));
+  // The flush is set up in the cycle after the frame's last write, and nothing
+  // is swept in that cycle.
+  assign swept = !stat_end_q &&
+                 (!flush_q || (32'(sweep_q) > 32'(pix_hdr_i.row)) ||
+                  ((32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q > pix_hdr_i.col)));
 
   always_comb begin
     if (pix_hdr_i.frame_start) begin
@@ -256,14 +304,17 @@ module bsu_window_former
   assign pix_write_gnt = pix_req && !pix_read && ls_gnt_i;
   // An abort that meets a flush can only be of a frame below row R, which owns
   // no step. We park its marker and queue it behind the flush's own, so the
-  // next frame can stream in behind the sweeps meanwhile.
-  assign abort_now = abort_pending && !flush_q && !late_q && queue_room;
-  assign abort_park = abort_pending && flush_q && !late_q;
+  // next frame can stream in behind the sweeps meanwhile. An abort also waits
+  // out the cycle after a pixel write, until that pixel is in the statistics
+  // it carries.
+  assign abort_now = abort_pending && !stat_valid_q && !flush_q && !late_q && queue_room;
+  assign abort_park = abort_pending && !stat_valid_q && flush_q && !late_q;
   assign abort_go = abort_now || abort_park;
   assign late_alloc = late_q && !flush_q && queue_room;
   assign frame_done = pix_write_gnt && pix_hdr_i.frame_end;
 
-  assign waits_on_flush = flush_q && (abort_pending || (pixel_pending && (center_row || !swept)));
+  assign waits_on_flush = flush_q && ((abort_pending && late_q) ||
+                                      (pixel_pending && (center_row || !swept)));
 
   assign pix_ready_o = pix_write_gnt || (abort_go && !pix_hdr_i.pixel_valid);
   assign bank_load_o = pix_write_gnt && pix_hdr_i.frame_start;
@@ -320,30 +371,49 @@ module bsu_window_former
     end
   end
 
-  // Frame statistics
+  // Frame statistics. A pixel is counted in the cycle after its write, which
+  // keeps the pixel FIFO read out of the counters' carry chains. Aborts and the
+  // flush read the counters a cycle later still, when the last pixel is in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_valid_q  <= 1'b0;
+      stat_start_q  <= 1'b0;
+      stat_first_q  <= 1'b0;
+      stat_end_q    <= 1'b0;
+      stat_done_q   <= 1'b0;
+      stat_echoes_q <= '0;
+      stat_sat_q    <= 1'b0;
+    end else begin
+      stat_valid_q  <= pix_write_gnt;
+      stat_start_q  <= pix_hdr_i.frame_start;
+      stat_first_q  <= (pix_hdr_i.col == '0);
+      stat_end_q    <= frame_done;
+      stat_done_q   <= stat_end_q;
+      stat_echoes_q <= pix_echo_count;
+      stat_sat_q    <= pix_hdr_i.summary.present;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       echoes_in_q  <= '0;
       sat_pixels_q <= '0;
-    end else if (pix_write_gnt) begin
-      if (pix_hdr_i.frame_start) begin
-        echoes_in_q  <= STAT_W'(pix_echo_count);
-        sat_pixels_q <= STAT_W'(pix_hdr_i.summary.present);
-      end else begin
-        echoes_in_q  <= echoes_in_q + STAT_W'(pix_echo_count);
-        sat_pixels_q <= sat_pixels_q + STAT_W'(pix_hdr_i.summary.present);
-      end
+    end else if (stat_valid_q) begin
+      echoes_in_q  <= (stat_start_q ? '0 : echoes_in_q) + STAT_W'(stat_echoes_q);
+      sat_pixels_q <= (stat_start_q ? '0 : sat_pixels_q) + STAT_W'(stat_sat_q);
     end
   end
 
-  // Line time, from the first to the last pixel of a line
+  // Width less line time, counted down from the write of a line's first pixel.
+  // At a frame end it holds the last line's excess over its width as a
+  // negative number.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_time_q <= '0;
-    end else if (pix_write_gnt && (pix_hdr_i.col == '0)) begin
-      line_time_q <= '0;
-    end else if (line_time_q != '1) begin
-      line_time_q <= line_time_q + 1'b1;
+      line_left_q <= '0;
+    end else if (stat_valid_q && stat_first_q) begin
+      line_left_q <= (PACE_W + 1)'(geom.cols) - 1'b1;
+    end else if (line_left_q != LINE_LEFT_MIN) begin
+      line_left_q <= line_left_q - 1'b1;
     end
   end
 
@@ -368,52 +438,113 @@ module bsu_window_former
   // Flush sweeps
 
   assign flush_reads_left = flush_q && (32'(sweep_q) < R);
-  assign sweep_last_col = (32'(sweep_col_q) == 32'(flush_geom.cols) - 1);
+  assign sweep_last_col = (sweep_col_q == flush_last_col_q);
 
-  // Once the next frame has started, its row R needs the whole flush anyway, so
-  // we stop pacing. A narrower next frame would otherwise overflow the pixel
-  // FIFO while the wider sweeps crawl along at the old line rate.
-  assign flush_rush = waits_on_flush || in_frame_q;
+  // Until the next frame starts, a sweep column needs a pace credit. Once it
+  // streams, the step balance decides. A pixel or abort that waits for a sweep
+  // gets it at once in both cases, or the two sides would wait for each other.
+  assign flush_paced = in_frame_q ? dda_ready : credit_q;
   assign flush_raise = !flush_req_q && flush_reads_left && queue_room && !pix_req &&
-                       (credit_q || flush_rush);
+                       (flush_paced || waits_on_flush);
   assign flush_read_gnt = flush_req_q && ls_gnt_i;
   assign flush_close = flush_q && !flush_reads_left && queue_room;
 
-  // Pacing: COLS credits per measured line time
-  assign pace_sum = pace_q + PACE_W'(flush_geom.cols);
-  assign pace_over = {1'b0, pace_sum} - {2'b0, pace_line_q};
-  assign pace_tick = !pace_over[PACE_W];
+  // Pacing: COLS credits per measured line time. The accumulator holds the
+  // credit phase minus the line's excess over its width, so its sign alone
+  // says whether a credit is due.
+  assign pace_tick = !split_negative(pace_high_q[PACE_HIGH_W-1], &pace_high_q, pace_carry_q);
+  assign pace_step = pace_tick ? pace_back_q : (PACE_W + 1)'(flush_cols_q);
+  assign pace_low_sum = {1'b0, pace_low_q} + {1'b0, pace_step[PACE_LOW_W-1:0]};
 
   // A line never counts shorter than its width, so one credit a cycle at most
-  assign line_time_floor = (line_time_q > LINE_TIME_W'(geom.cols)) ? line_time_q :
-                                                                     LINE_TIME_W'(geom.cols);
+  assign line_back = line_left_q[PACE_W] ? line_left_q : '0;
+
+  // Step balance: every pixel of the next frame earns the flushed width and
+  // every sweep column costs the new width, so R x COLS_new pixels pay for
+  // R x COLS_old columns. We hold the balance less one column's cost, from the
+  // count of the frame's first pixel on, and sweeps forced by a waiting pixel
+  // are paid too. A column is paid in the first cycle of its request, because
+  // the grant depends on the pixel's own request; the next request cannot be
+  // raised before the payment is in.
+  assign dda_start = flush_q && in_frame_q && stat_valid_q && stat_start_q;
+  assign dda_spend = flush_req_q && !flush_req_seen_q && dda_on_q;
+  assign dda_first = DDA_W'(flush_cols_q) - DDA_W'(geom.cols);
+  assign dda_ready = dda_on_q && !split_negative(
+      dda_high_q[DDA_HIGH_W-1], &dda_high_q, dda_carry_q
+  );
+
+  always_comb begin
+    case ({
+      stat_valid_q, dda_spend
+    })
+      2'b10:   dda_step = DDA_W'(flush_cols_q);
+      2'b01:   dda_step = dda_cost_q;
+      2'b11:   dda_step = dda_net_q;
+      default: dda_step = '0;
+    endcase
+  end
+
+  assign dda_low_sum = {1'b0, dda_low_q} + {1'b0, dda_step[DDA_LOW_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_req_seen_q <= 1'b0;
+    else flush_req_seen_q <= flush_req_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q         <= 1'b0;
-      flush_parity_q  <= 1'b0;
-      flush_sum_ptr_q <= '0;
-      flush_ctr_ptr_q <= '0;
-      sweep_q         <= '0;
-      sweep_col_q     <= '0;
-      flush_req_q     <= 1'b0;
-      credit_q        <= 1'b0;
-      pace_q          <= '0;
-      pace_line_q     <= '0;
-      flush_echoes_q  <= '0;
-      flush_sat_q     <= '0;
-    end else if (frame_done) begin
-      flush_q <= 1'b1;
-      flush_parity_q <= parity_q;
-      flush_sum_ptr_q <= sum_ptr_next;
-      flush_ctr_ptr_q <= ctr_ptr_next;
-      sweep_q <= '0;
-      sweep_col_q <= '0;
-      credit_q <= 1'b1;
-      pace_q <= '0;
-      pace_line_q <= line_time_floor;
-      flush_echoes_q <= echoes_in_q + STAT_W'(pix_echo_count);
-      flush_sat_q <= sat_pixels_q + STAT_W'(pix_hdr_i.summary.present);
+      dda_on_q    <= 1'b0;
+      dda_cost_q  <= '0;
+      dda_net_q   <= '0;
+      dda_low_q   <= '0;
+      dda_high_q  <= '0;
+      dda_carry_q <= 1'b0;
+    end else if (!flush_q || !in_frame_q) begin
+      dda_on_q <= 1'b0;
+    end else if (dda_start) begin
+      dda_on_q    <= 1'b1;
+      dda_cost_q  <= -DDA_W'(geom.cols);
+      dda_net_q   <= dda_first;
+      dda_low_q   <= dda_first[DDA_LOW_W-1:0];
+      dda_high_q  <= dda_first[DDA_W-1:DDA_LOW_W];
+      dda_carry_q <= 1'b0;
+    end else if (dda_on_q) begin
+      dda_low_q   <= dda_low_sum[DDA_LOW_W-1:0];
+      dda_high_q  <= dda_high_q + dda_step[DDA_W-1:DDA_LOW_W] + DDA_HIGH_W'(dda_carry_q);
+      dda_carry_q <= dda_low_sum[DDA_LOW_W];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q          <= 1'b0;
+      flush_parity_q   <= 1'b0;
+      flush_sum_ptr_q  <= '0;
+      flush_ctr_ptr_q  <= '0;
+      flush_cols_q     <= '0;
+      flush_last_col_q <= '0;
+      sweep_q          <= '0;
+      sweep_col_q      <= '0;
+      flush_req_q      <= 1'b0;
+      credit_q         <= 1'b0;
+      pace_back_q      <= '0;
+      pace_low_q       <= '0;
+      pace_high_q      <= '0;
+      pace_carry_q     <= 1'b0;
+    end else if (stat_end_q) begin
+      flush_q          <= 1'b1;
+      flush_parity_q   <= parity_q;
+      flush_sum_ptr_q  <= sum_ptr_q;
+      flush_ctr_ptr_q  <= ctr_ptr_q;
+      flush_cols_q     <= geom.cols;
+      flush_last_col_q <= COL_W'(geom.cols - 1'b1);
+      sweep_q          <= '0;
+      sweep_col_q      <= '0;
+      credit_q         <= 1'b1;
+      pace_back_q      <= line_back;
+      pace_low_q       <= line_back[PACE_LOW_W-1:0];
+      pace_high_q      <= line_back[PACE_W:PACE_LOW_W];
+      pace_carry_q     <= 1'b0;
     end else if (flush_q) begin
       if (flush_raise) begin
         flush_req_q <= 1'b1;
@@ -422,12 +553,13 @@ module bsu_window_former
       end
 
       if (pace_tick) begin
-        pace_q   <= pace_over[PACE_W-1:0];
         credit_q <= 1'b1;
-      end else begin
-        pace_q <= pace_sum;
-        if (flush_raise) credit_q <= 1'b0;
+      end else if (flush_raise) begin
+        credit_q <= 1'b0;
       end
+      pace_low_q   <= pace_low_sum[PACE_LOW_W-1:0];
+      pace_high_q  <= pace_high_q + pace_step[PACE_W:PACE_LOW_W] + PACE_HIGH_W'(pace_carry_q);
+      pace_carry_q <= pace_low_sum[PACE_LOW_W];
 
       if (flush_read_gnt) begin
         if (sweep_last_col) begin
@@ -439,6 +571,18 @@ module bsu_window_former
       end
 
       if (flush_close) flush_q <= 1'b0;
+    end
+  end
+
+  // Flush statistics, two cycles behind the frame end. The flush closes R lines
+  // later at the earliest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_echoes_q <= '0;
+      flush_sat_q    <= '0;
+    end else if (stat_done_q) begin
+      flush_echoes_q <= echoes_in_q;
+      flush_sat_q    <= sat_pixels_q;
     end
   end
 
@@ -482,20 +626,45 @@ module bsu_window_former
     ls_wmask_o = word;
   end
 
-  assign ls_req_o  = pix_req || flush_req_q;
-  assign ls_we_o   = pix_req && !pix_read;
+  assign ls_req_o = pix_req || flush_req_q;
+  assign ls_we_o = pix_req && !pix_read;
   assign ls_addr_o = flush_req_q ? sweep_col_q : pix_hdr_i.col;
 
-  // Step queue: entries are taken in issue order, and read data fills them later
+  // Step queue: entries are taken in issue order, and read data fills them later.
+  // The free entry at the tail is written in every cycle with room, and the
+  // issue decisions only move the pointers, so the pixel FIFO read does not
+  // reach the payload's write enables. At most one source can allocate in a
+  // given state, which lets flops choose what is written.
+  assign alloc = pix_read_gnt || flush_read_gnt || abort_now || flush_close || late_alloc;
 
   always_comb begin
-    alloc         = 1'b0;
     alloc_step    = '0;
     alloc_summary = '0;
     tag_d         = '0;
 
-    if (pix_read_gnt) begin
-      alloc               = 1'b1;
+    if (flush_req_q) begin
+      alloc_step.kind     = STEP_COLUMN;
+      alloc_step.line_end = sweep_last_col;
+      alloc_step.parity   = flush_parity_q;
+      alloc_step.row      = ROW_W'(flush_geom.rows + COUNT_W'(sweep_q) - COUNT_W'(R));
+      alloc_step.col      = sweep_col_q - COL_W'(R);
+      tag_d.sum_base      = flush_sum_ptr_q + SUM_PTR_W'(sweep_q);
+      tag_d.ctr_slot      = ctr_next(flush_ctr_ptr_q, CTR_PTR_W'(sweep_q));
+      for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
+        tag_d.rows_in[i] = (i + 32'(sweep_q) < SUM_SLOTS);
+      end
+    end else if (flush_q) begin
+      alloc_step.kind       = STEP_EOF;
+      alloc_step.parity     = flush_parity_q;
+      alloc_step.cause      = CAUSE_NONE;
+      alloc_step.row_r_seen = 1'b1;
+      alloc_step.echoes_in  = flush_echoes_q;
+      alloc_step.sat_pixels = flush_sat_q;
+    end else if (late_q) begin
+      alloc_step = late_step_q;
+    end else if (abort_pending) begin
+      alloc_step = abort_step;
+    end else begin
       alloc_step.kind     = STEP_COLUMN;
       alloc_step.line_end = pix_hdr_i.line_end;
       alloc_step.parity   = parity_q;
@@ -507,32 +676,6 @@ module bsu_window_former
       for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
         tag_d.rows_in[i] = (32'(pix_hdr_i.row) + i >= SUM_SLOTS);
       end
-    end else if (flush_read_gnt) begin
-      alloc               = 1'b1;
-      alloc_step.kind     = STEP_COLUMN;
-      alloc_step.line_end = sweep_last_col;
-      alloc_step.parity   = flush_parity_q;
-      alloc_step.row      = ROW_W'(flush_geom.rows + COUNT_W'(sweep_q) - COUNT_W'(R));
-      alloc_step.col      = sweep_col_q - COL_W'(R);
-      tag_d.sum_base      = flush_sum_ptr_q + SUM_PTR_W'(sweep_q);
-      tag_d.ctr_slot      = ctr_next(flush_ctr_ptr_q, CTR_PTR_W'(sweep_q));
-      for (int unsigned i = 0; i < SUM_SLOTS; i++) begin
-        tag_d.rows_in[i] = (i + 32'(sweep_q) < SUM_SLOTS);
-      end
-    end else if (abort_now) begin
-      alloc      = 1'b1;
-      alloc_step = abort_step;
-    end else if (flush_close) begin
-      alloc                 = 1'b1;
-      alloc_step.kind       = STEP_EOF;
-      alloc_step.parity     = flush_parity_q;
-      alloc_step.cause      = CAUSE_NONE;
-      alloc_step.row_r_seen = 1'b1;
-      alloc_step.echoes_in  = flush_echoes_q;
-      alloc_step.sat_pixels = flush_sat_q;
-    end else if (late_alloc) begin
-      alloc      = 1'b1;
-      alloc_step = late_step_q;
     end
     tag_d.index = tail_q;
   end
@@ -566,7 +709,7 @@ module bsu_window_former
 
   // Queue payload, not reset
   always_ff @(posedge clk_i) begin
-    if (alloc) begin
+    if (queue_room) begin
       step_q[tail_q]           <= alloc_step;
       column_q[tail_q][SPAN-1] <= alloc_summary;
     end
@@ -656,6 +799,7 @@ module bsu_window_former
               clk_i, rst_ni)
   `BSU_ASSERT(a_sweep_in_line, flush_req_q |-> (32'(sweep_col_q) < 32'(flush_geom.cols)), clk_i,
               rst_ni)
+  `BSU_ASSERT(a_flush_width, flush_q |-> (flush_cols_q == flush_geom.cols), clk_i, rst_ni)
   `BSU_ASSERT(a_ring_range, (32'(sum_ptr_q) < SUM_SLOTS) && (32'(ctr_ptr_q) < CTR_SLOTS), clk_i,
               rst_ni)
   `BSU_ASSERT(a_read_return, ls_rvalid_i == tag_valid_q[1], clk_i, rst_ni)
@@ -664,23 +808,32 @@ module bsu_window_former
   `BSU_ASSERT(a_one_alloc, $onehot0({pix_read_gnt, flush_read_gnt, abort_now, flush_close,
                                      late_alloc}), clk_i, rst_ni)
   `BSU_ASSERT(a_queue_alloc, alloc |-> queue_room, clk_i, rst_ni)
+  `BSU_ASSERT(
+      a_alloc_column,
+      (pix_read_gnt || flush_read_gnt) |-> ((alloc_step.kind == STEP_COLUMN) && (flush_read_gnt == flush_req_q)),
+      clk_i, rst_ni)
+  `BSU_ASSERT(a_alloc_abort, abort_now |-> (alloc_step == abort_step), clk_i, rst_ni)
+  `BSU_ASSERT(a_alloc_eof, flush_close |-> (alloc_step.kind == STEP_EOF), clk_i, rst_ni)
+  `BSU_ASSERT(a_alloc_late, late_alloc |-> (alloc_step == late_step_q), clk_i, rst_ni)
   `BSU_ASSERT(a_queue_pop, step_pop |-> step_valid, clk_i, rst_ni)
 
   // Frames
   `BSU_ASSERT(a_one_flush, frame_done |-> !flush_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_flush_setup, stat_end_q |-> !pix_write_gnt, clk_i, rst_ni)
   `BSU_ASSERT(a_bank_free, bank_load_o |-> !busy_q[bank_load_parity_o], clk_i, rst_ni)
   `BSU_ASSERT(a_done_busy, (eof_done_i && eof_done_work_i) |-> busy_q[eof_done_parity_i], clk_i,
               rst_ni)
 
   // Cases worth seeing
-  `BSU_COVER(c_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
-  `BSU_COVER(c_abort_parked, abort_park, clk_i, rst_ni)
+  `BSU_COVER(cov_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
+  `BSU_COVER(cov_abort_behind_flush, abort_park, clk_i, rst_ni)
+  `BSU_COVER(cov_flush_dda, flush_raise && dda_ready && !waits_on_flush, clk_i, rst_ni)
   `BSU_COVER(c_abort_waits_park, abort_pending && late_q, clk_i, rst_ni)
   `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
   `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
   `BSU_COVER(c_bank_wait, pixel_pending && pix_hdr_i.frame_start && busy_q[!parity_q], clk_i,
              rst_ni)
-  `BSU_COVER(c_rushed_step, flush_raise && !credit_q, clk_i, rst_ni)
+  `BSU_COVER(c_forced_step, flush_raise && !flush_paced, clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Slot reuse against flush progress, counted apart from the sweep counters.

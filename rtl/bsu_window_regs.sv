@@ -58,6 +58,8 @@ module bsu_window_regs
   localparam int unsigned R = KERNEL_RADIUS;
   localparam int unsigned SPAN = 2 * R + 1;
   localparam int unsigned PAD_W = $clog2(R + 1);
+  localparam int unsigned STAT_LOW_W = STAT_W / 2;
+  localparam int unsigned STAT_HIGH_W = STAT_W - STAT_LOW_W;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
 
@@ -87,27 +89,31 @@ module bsu_window_regs
   endfunction
 
   // Window by column age (0 holds the newest column) and row (0 the oldest row)
-  summary_t [  SPAN-1:0][SPAN-1:0] window_q;
-  centers_t [       R:0]           centers_q;
+  summary_t [       SPAN-1:0][SPAN-1:0] window_q;
+  centers_t [            R:0]           centers_q;
 
-  logic                            final_q;
-  logic                            early_q;
-  logic                            parity_q;
-  logic     [ ROW_W-1:0]           row_q;
-  logic     [ COL_W-1:0]           col_q;
-  logic     [ PAD_W-1:0]           pads_q;
-  logic                            had_work_q;
-  logic     [STAT_W-1:0]           scored_q;
-  logic                            eof_valid_q;
-  eof_t                            eof_q;
+  logic                                 final_q;
+  logic                                 early_q;
+  logic                                 parity_q;
+  logic     [      ROW_W-1:0]           row_q;
+  logic     [      COL_W-1:0]           col_q;
+  logic     [      PAD_W-1:0]           pads_q;
+  logic                                 had_work_q;
+  logic     [     STAT_W-1:0]           scored_q;
+  logic     [ ECHO_CNT_W-1:0]           taken_echoes_q;
+  logic     [   STAT_LOW_W:0]           drop_low;
+  logic     [STAT_HIGH_W-1:0]           drop_high;
+  logic     [STAT_HIGH_W-1:0]           drop_high_borrow;
+  logic                                 eof_valid_q;
+  eof_t                                 eof_q;
 
-  logic                            final_taken;
-  logic                            early_taken;
-  logic                            jobs_clear;
-  logic                            do_pad;
-  logic                            do_column;
-  logic                            do_marker;
-  logic                            shift;
+  logic                                 final_taken;
+  logic                                 early_taken;
+  logic                                 jobs_clear;
+  logic                                 do_pad;
+  logic                                 do_column;
+  logic                                 do_marker;
+  logic                                 shift;
 
   assign final_taken = final_q && final_ready_i;
   assign early_taken = early_q && early_ready_i;
@@ -115,7 +121,7 @@ module bsu_window_regs
   assign do_pad = (pads_q != '0) && jobs_clear;
   assign do_column = (pads_q == '0) && step_valid_i && step_column_i && jobs_clear;
   assign do_marker   = (pads_q == '0) && step_valid_i && !step_column_i &&
-                       !final_q && !early_q && !eof_valid_q;
+                       !final_q && !early_q && !eof_valid_q && (taken_echoes_q == '0);
   assign shift = do_pad || do_column;
   assign step_pop_o = do_column || do_marker;
 
@@ -166,7 +172,21 @@ module bsu_window_regs
     end
   end
 
-  // Frame totals and token
+  // Frame totals and token. A taken final's echoes are counted a cycle later,
+  // so a marker waits until the count is in. The drop count is a difference of
+  // two halves, the high half worked out for both borrows at once.
+  assign drop_low = {1'b0, step_echoes_i[STAT_LOW_W-1:0]} - {1'b0, scored_q[STAT_LOW_W-1:0]};
+  assign drop_high = step_echoes_i[STAT_W-1:STAT_LOW_W] - scored_q[STAT_W-1:STAT_LOW_W];
+  assign drop_high_borrow = step_echoes_i[STAT_W-1:STAT_LOW_W] + ~scored_q[STAT_W-1:STAT_LOW_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_echoes_q <= '0;
+    end else begin
+      taken_echoes_q <= final_taken ? valid_echoes(centers_q[R]) : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       had_work_q  <= 1'b0;
@@ -184,10 +204,14 @@ module bsu_window_regs
       eof_q.cause            <= step_cause_i;
       eof_q.stats.echoes_in  <= step_echoes_i;
       eof_q.stats.sat_pixels <= step_sat_i;
-      eof_q.stats.drop_abort <= step_abort_i ? step_echoes_i - scored_q : '0;
+      if (step_abort_i) begin
+        eof_q.stats.drop_abort <= {
+          drop_low[STAT_LOW_W] ? drop_high_borrow : drop_high, drop_low[STAT_LOW_W-1:0]
+        };
+      end
     end else begin
       if (final_taken || early_taken) had_work_q <= 1'b1;
-      if (final_taken) scored_q <= scored_q + STAT_W'(valid_echoes(centers_q[R]));
+      scored_q <= scored_q + STAT_W'(taken_echoes_q);
       if (eof_ready_i) eof_valid_q <= 1'b0;
     end
   end

@@ -14,6 +14,11 @@ module tb_former;
   localparam int unsigned LS_WORD_W = 2 * R * SUMMARY_W + R * ECHOES * CENTER_W;
   localparam int unsigned FIFO_DEPTH = PIXEL_FIFO_DEPTH;
   localparam int unsigned MAX_CYCLES = 2_000_000;
+  // Pixel gap of the back-to-back frames, enough for a pixel write and the
+  // 2.5 sweep columns per pixel that a 40-to-16 narrowing takes
+  localparam int unsigned STEADY_GAP = 4 * NUM_HEADS + 2;
+  // Sweep columns that may run before the next frame's first pixel is written
+  localparam int unsigned HEAD_START = 2;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
 
@@ -37,6 +42,12 @@ module tb_former;
     summary_t [1:0][LANES-1:0] lanes;
     centers_t                  echoes;
   } early_exp_t;
+
+  typedef struct {
+    int frame;
+    int col;
+    int cycle;
+  } sweep_job_t;
 
   typedef struct {
     int                frame;
@@ -125,12 +136,14 @@ module tb_former;
     int          earlies_seen;
     int          tokens_seen;
 
-    // Flush pacing probes: a slow last line followed by silence (1) or by a fast
-    // next frame (2)
+    // Flush pacing probes: a slow last line followed by silence (1), by a fast
+    // next frame (2) or by a next frame of another width at a steady rate (3)
     int          pace_mode       [FRAMES];
     int          last_line_first [FRAMES];
     int          last_line_last  [FRAMES];
+    int          next_start      [FRAMES];
     int          next_row_r      [FRAMES];
+    sweep_job_t  last_row_jobs   [     $];
     int          sweep_first_time[FRAMES];
     int          sweep_first_col [FRAMES];
     int          sweep_last_time [FRAMES];
@@ -197,13 +210,18 @@ module tb_former;
         // complete, and the token of frame 4 is slow to leave the scorer, so frame
         // 6 has to wait for its bank. Frames 6 to 8 are complete, and the last
         // lines of 6 and 7 come slowly, followed by silence and by a fast frame.
-        // Frame 9 never gets a pixel.
-        if (f <= 1 || (f >= 3 && f <= 8)) fate = 0;
+        // Frame 9 never gets a pixel. Frames 10 to 13 follow each other without
+        // blanking at a steady rate, each narrower, wider and as wide as the
+        // one before.
+        if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 13)) fate = 0;
         if (f == 2) fate = 6;
         if (f == 9) fate = 9;
+        if (f >= 10 && f <= 13) cols = (f == 11) ? 16 : 40;
         pace_next    = 0;
         pace_mode[f] = 0;
-        if (f == 1 || f == 7) begin
+        if (f >= 10 && f <= 12) begin
+          pace_mode[f] = 3;
+        end else if (f == 1 || f == 7) begin
           pace_mode[f] = 2;
         end else if (f == 6) begin
           pace_mode[f] = 1;
@@ -297,17 +315,20 @@ module tb_former;
           entry.hdr.summary     = sums[r][c];
           entry.echoes          = echoes[r][c];
           if (pace_mode[f] != 0 && r == rows - 1) begin
-            gap = 40;
+            gap = (pace_mode[f] == 3) ? STEADY_GAP : 40;
             if (c == 0) last_line_first[f] = entries.size();
             if (c == cols - 1) last_line_last[f] = entries.size();
           end else if (pace_from == 2 && i < (R + 1) * cols) begin
             gap = 0;
+          end else if (pace_from == 3 && i < (R + 1) * cols) begin
+            gap = (i == 0) ? 0 : STEADY_GAP;
           end else if (pace_from == 1 && i == 0) begin
             gap = 2 * int'(R) * 40 * cols + 400;
           end else begin
             gap = int'(rand_int(rate));
           end
-          if (pace_from == 2 && i == R * cols) next_row_r[f-1] = entries.size();
+          if (pace_from >= 2 && i == 0) next_start[f-1] = entries.size();
+          if (pace_from >= 2 && i == R * cols) next_row_r[f-1] = entries.size();
           if (f == 3 && i == R * cols) hold_index = entries.size();
           push(entry, gap);
           token.echoes_in += STAT_W'(echo_count(echoes[r][c]));
@@ -540,6 +561,7 @@ module tb_former;
               end
               sweep_last_time[item.frame] = cycle;
               sweep_last_col[item.frame]  = int'(item.col);
+              last_row_jobs.push_back('{item.frame, int'(item.col), cycle});
             end
             if (bank[final_job.parity].geom !== frame_geom[item.frame]) begin
               $error("head %0d frame %0d: bank changed under a pending job", h, item.frame);
@@ -627,7 +649,8 @@ module tb_former;
     int rewinds_behind_flush;
     int empty_aborts;
     int bank_waits;
-    int rushed_steps;
+    int forced_steps;
+    int dda_steps;
     int parked_aborts;
     int second_aborts;
 
@@ -641,7 +664,9 @@ module tb_former;
         empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
         bank_waits   += int'(u_former.pixel_pending && u_former.pix_hdr_i.frame_start &&
                              u_former.busy_q[!u_former.parity_q]);
-        rushed_steps += int'(u_former.flush_raise && !u_former.credit_q);
+        forced_steps += int'(u_former.flush_raise && !u_former.flush_paced);
+        dda_steps += int'(u_former.flush_raise && u_former.in_frame_q && u_former.dda_ready &&
+                          !u_former.waits_on_flush);
         parked_aborts += int'(u_former.abort_park);
         second_aborts += int'(u_former.abort_pending && u_former.late_q);
       end
@@ -694,6 +719,59 @@ module tb_former;
             errors++;
           end
         end
+        if (pace_mode[f] == 3) begin
+          int old_cols;
+          int new_cols;
+          int wait_time;
+          int allowance;
+          int popped;
+          pace_checks++;
+          old_cols = int'(frame_geom[f].cols);
+          new_cols = int'(frame_geom[f+1].cols);
+          if (next_start[f] < 0 || next_row_r[f] < 0 || next_row_r[f] >= pop_time.size()) begin
+            $error("head %0d frame %0d: the next frame never reached row R", h, f);
+            errors++;
+          end else begin
+            // Too slow: row R of the next frame may wait for a few sweep columns
+            // that its last pixels paid for, no more.
+            wait_time = pop_time[next_row_r[f]] - pop_time[next_row_r[f]-1];
+            allowance = (old_cols / new_cols + 2) * (NUM_HEADS + 8) + int'(STEADY_GAP);
+            $display("head %0d frame %0d: %0d to %0d columns, row R waited %0d of %0d cycles", h,
+                     f, old_cols, new_cols, wait_time, allowance);
+            if (wait_time > allowance) begin
+              $error("head %0d frame %0d: row R of the next frame waited %0d cycles, %0d allowed",
+                     h, f, wait_time, allowance);
+              errors++;
+            end
+
+            // Too fast: a sweep column needs the next frame's pixels that pay
+            // for it, or one of them waiting for it.
+            popped = 0;
+            foreach (last_row_jobs[j]) begin
+              int column;
+              int paid;
+              int waited;
+              if (last_row_jobs[j].frame != f) continue;
+              column = (int'(R) - 1) * old_cols +
+                  ((last_row_jobs[j].col + int'(R) < old_cols) ? last_row_jobs[j].col + int'(R) :
+                                                                 old_cols - 1);
+              while (next_start[f] + popped < pop_time.size() &&
+                     pop_time[next_start[f]+popped] < last_row_jobs[j].cycle) begin
+                popped++;
+              end
+              paid = (column + 1 - int'(HEAD_START)) * new_cols;
+              paid = (paid <= 0) ? 0 : (paid + old_cols - 1) / old_cols;
+              waited = (column % old_cols < new_cols) ?
+                  (column / old_cols) * new_cols + column % old_cols :
+                  (column / old_cols + 1) * new_cols;
+              if (popped + 1 < ((paid < waited) ? paid : waited)) begin
+                $error("head %0d frame %0d: sweep column %0d ran after %0d next-frame pixels", h,
+                       f, column, popped);
+                errors++;
+              end
+            end
+          end
+        end
       end
       $display("head %0d: %0d pacing checks", h, pace_checks);
 
@@ -702,12 +780,14 @@ module tb_former;
                abort_waits);
       $display("head %0d: rewinds %0d, cycles of a rewind waiting for a flush %0d", h, rewinds,
                rewinds_behind_flush);
-      $display("head %0d: aborts without pixels %0d, bank waits %0d, rushed flush steps %0d", h,
-               empty_aborts, bank_waits, rushed_steps);
+      $display("head %0d: aborts without pixels %0d, bank waits %0d", h, empty_aborts, bank_waits);
+      $display("head %0d: flush steps forced by a waiting pixel %0d, paid by the next frame %0d",
+               h, forced_steps, dda_steps);
       $display("head %0d: aborts parked behind a flush %0d, cycles of a second abort waiting %0d",
                h, parked_aborts, second_aborts);
       if (behind_sweep == 0 || rewinds == 0 || rewinds_behind_flush == 0 || empty_aborts == 0 ||
-          bank_waits == 0 || rushed_steps == 0 || parked_aborts == 0 || pace_checks < 2) begin
+          bank_waits == 0 || forced_steps == 0 || dda_steps == 0 || parked_aborts == 0 ||
+          pace_checks < 5) begin
         $error("head %0d: stimulus missed a hazard", h);
         errors++;
       end
@@ -733,12 +813,14 @@ module tb_former;
       rewinds_behind_flush = 0;
       empty_aborts = 0;
       bank_waits = 0;
-      rushed_steps = 0;
+      forced_steps = 0;
+      dda_steps = 0;
       parked_aborts = 0;
       second_aborts = 0;
       pix_valid = 1'b0;
       pix_head = '0;
       for (int f = 0; f < FRAMES; f++) begin
+        next_start[f] = -1;
         next_row_r[f] = -1;
         sweep_first_time[f] = -1;
       end
