@@ -58,8 +58,12 @@ pixels, because a border aggressor would then be counted twice.
 At each line end R empty columns are shifted in to finish the row. At a frame
 end R flush sweeps read the last rows back without new input. They are paced to
 the speed at which the frame's last line arrived, so a quiet head does not dump
-two rows of records into the egress at once. A write of the next frame's row k
-waits until sweep k has read that column.
+two rows of records into the egress at once. Once the next frame streams, a
+small DDA takes over the pacing: each accepted pixel of the new frame's first R
+rows adds the old width, and each sweep column subtracts the new width, so the
+sweeps end as the new frame's row R-1 ends and need no divider. A write of the
+next frame's row k waits until sweep k has read that column, and such a waiting
+write gets its sweep column at once.
 
 Work items and the engine
 -------------------------

@@ -125,9 +125,7 @@ Second review
      - data loss
      - Flush sweeps are paced to the duration of the frame's last line while
        no next frame has started.
-     - Scene ``isolation`` passes at two heads. At four heads head 1 still
-       loses 200 records of its last row, because the flush runs unpaced once
-       the next frame has started; listed in ``dv/known_issues.txt``.
+     - Scene ``isolation`` at two and four heads.
    * - SR-2
      - A frame truncated in row 0 after an armed commit rewound the bank
        toggle, and the next unarmed frame reloaded the older bank, mixing old
@@ -190,3 +188,15 @@ Second review
      - protocol
      - The top gates them with the synchronized reset.
      - Every top-level run checks the outputs at the first edge.
+   * - SR-9
+     - Once the next frame had started, the flush ran unpaced, so at four heads
+       a quiet head's last two rows reached the egress in a burst that its room
+       could not hold at 5 % egress (head 1 lost 200 records). Pacing by the
+       old line time alone made a narrower next frame wait for the sweeps.
+     - data loss
+     - Once the next frame streams, a DDA paces the sweeps: each accepted pixel
+       of the new frame's first R rows earns the old width and each sweep
+       column costs the new width. A pixel waiting for a sweep still gets it at
+       once.
+     - Scenes ``isolation``, ``reconfig``, ``b2b_wider`` and ``b2b_equal``,
+       former unit frames 10 to 13 and ``cov_flush_dda``.

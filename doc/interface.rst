@@ -442,7 +442,8 @@ Head timing model and sustainable rates
 A head sends the beats of a pixel on consecutive or spread cycles, one pixel
 every ``P`` cycles on average, with line blanking and frame blanking of any
 length, including none. The block keeps up without overflow when every head has
-``P >= 2 x NUM_HEADS`` and the heads together need at most 90 % of the engine's
+``P >= 2 x NUM_HEADS``, a frame narrower than the one before it keeps the rule
+for narrower frames below, and the heads together need at most 90 % of the engine's
 cycles, where a head with n valid echoes per pixel needs ``n x PHASES`` cycles
 per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). The reference rate, 512 x 128
 pixels at 25 frames per second, gives ``P = 58.6`` cycles; four such heads with
@@ -451,10 +452,26 @@ faster than this are absorbed by the pixel FIFO.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,
-each sweep is paced to last at least as long as the frame's last line took to
-arrive, so a head's output rate stays near its input rate. Once the next frame
-has started, the sweeps run as fast as the line store and the engine allow,
-because that frame's row R needs the whole flush.
+each sweep is paced to last as long as the frame's last line took to arrive, so
+a head's output rate stays near its input rate. Once the next frame streams,
+the sweeps keep step with its pixels instead. Each pixel of its first R rows
+allows ``COLS_prev / COLS`` sweep columns, where ``COLS_prev`` is the width of
+the frame being flushed, so the last sweep ends as the new frame's row R-1
+ends. A pixel that needs a column that is not swept yet gets that sweep at once.
+
+A sweep column and a pixel of the new frame share the head's line-store slot,
+which comes once in ``NUM_HEADS`` cycles. A frame that starts less than R line
+times of the previous frame after that frame's last line therefore keeps up
+only when its first R rows arrive at
+
+``P >= NUM_HEADS x (1 + COLS_prev / COLS)``
+
+For example, with two heads a 200-column frame right after a 512-column frame
+needs ``P >= 7.12`` cycles. At the reference rate with four heads the rule holds
+for any width ratio up to 13. A frame that breaks the rule can overflow its
+pixel FIFO, which is counted as a head error like any other overflow. For a
+frame as wide as the one before, or wider, the rule is no stricter than
+``P >= 2 x NUM_HEADS``.
 
 Latency
 -------

@@ -78,7 +78,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same, 4 heads x 3 echoes | at most 160 cycles | 150 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 4 echoes | at most 160 cycles | 155 cycles | `python3 dv/measure.py` |
 | isolation at 5 % egress, 2 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
-| isolation at 5 % egress, 4 heads: head 1 losses | none | 200 records (known issue) | `make test` (scene `isolation`) |
+| isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.001 ns by the layout estimate; -1.848 ns with ideal clocks and no repair (known issue) | `make synth` |
@@ -99,13 +99,11 @@ commit-check changes and before the reset gating of the handshake outputs;
 `dv/known_issues.txt` lists every known failing test, missed target and
 feature not yet built, one line each with its reason. The main ones:
 
-- At four heads the isolation case loses records of the quiet head at a frame
-  end, because the flush of the last two rows runs unpaced once the next frame
-  has started.
-- A frame much narrower than the one before it, sent with no blanking at the
-  fastest pixel rate, overflows its pixel FIFO, because the next frame's row R
-  waits for the flush sweeps of the old width at one line-store slot in
-  NUM_HEADS cycles.
+- A frame much narrower than the one before it needs blanking or a slower
+  pixel rate in its first R rows (the rate rule in `doc/interface.rst`),
+  because its rows share the head's line-store slot with the flush sweeps of
+  the old width. Scenes that break the rule overflow the pixel FIFO, a counted
+  head error, and stay listed because they expect no overflow.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The coverage target (90 % of lines and branches per unit, every cover point)
