@@ -3,7 +3,7 @@
 from functools import partial
 
 from . import (directed, matrix, multihead, random_multihead, randomized,
-               review)
+               rate, review)
 
 SCENES = {
     "random": randomized.build_random,
@@ -43,6 +43,14 @@ SCENES = {
     "random_multihead_wide": partial(random_multihead.build_random_multihead,
                                      wide=True),
     "flush_narrow": random_multihead.build_flush_narrow,
+    "rate_narrower": rate.build_rate_narrower,
+    "rate_blanked": rate.build_rate_blanked,
+    "rate_wider": rate.build_rate_wider,
+    "rate_equal": rate.build_rate_equal,
+    "rate_row_r": rate.build_rate_row_r,
+    "rate_row_r_early": partial(rate.build_rate_row_r, early=True),
+    "rate_all_heads": rate.build_rate_all_heads,
+    "rate_isolation": rate.build_rate_isolation,
     "error_matrix": matrix.build_error_matrix,
     "reconfig_b2b": matrix.build_reconfig_b2b,
     "truncate_rows": matrix.build_truncate_rows,
