@@ -464,14 +464,18 @@ which comes once in ``NUM_HEADS`` cycles. A frame that starts less than R line
 times of the previous frame after that frame's last line therefore keeps up
 only when its first R rows arrive at
 
-``P >= NUM_HEADS x (1 + COLS_prev / COLS)``
+``P >= NUM_HEADS x (2 + COLS_prev / COLS)``
 
-For example, with two heads a 200-column frame right after a 512-column frame
-needs ``P >= 7.12`` cycles. At the reference rate with four heads the rule holds
-for any width ratio up to 13. A frame that breaks the rule can overflow its
-pixel FIFO, which is counted as a head error like any other overflow. For a
-frame as wide as the one before, or wider, the rule is no stricter than
-``P >= 2 x NUM_HEADS``.
+Each pixel pays for the sweep columns that follow it. At one slot per pixel
+less, every slot would be taken, and the last sweep would end a whole pixel
+interval after row R-1 ends, while row R may already be arriving at
+``2 x NUM_HEADS``. The spare slot per pixel lets the sweeps catch up before row
+R starts, so row R can come at any rate the general rule allows. For
+example, with two heads a 200-column frame right after a 512-column frame needs
+``P >= 9.12`` cycles in its first two rows. At the reference rate with four
+heads the rule holds for any width ratio up to 12. A frame that breaks the rule
+can overflow its pixel FIFO, which is counted as a head error like any other
+overflow. The rule only applies to a frame narrower than the one before it.
 
 Latency
 -------
