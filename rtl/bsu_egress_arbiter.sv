@@ -166,6 +166,10 @@ module bsu_egress_arbiter
         deficit_q[h] <= '0;
       end
     end
+
+    // Only the turn holds credit, and it keeps the turn while it does, so a
+    // visit starts from no credit. The clamp matters only for quanta above 127.
+    `BSU_ASSERT(a_visit_without_credit, visit_here |-> (deficit_q[h] <= 0), clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

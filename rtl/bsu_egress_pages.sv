@@ -339,15 +339,22 @@ module bsu_egress_pages
 
   // Per-head pointers and counts
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
-    logic writer_moves_reader;
-    logic unread_up;
-    logic unread_down;
+    logic                    writer_moves_reader;
+    logic                    unread_up;
+    logic                    unread_down;
+    logic [RECORD_CNT_W-1:0] unread_more;
+    logic [RECORD_CNT_W-1:0] unread_less;
 
     // The writer moves the read pointer of a head with nothing unread. The
     // reader never serves such a head, so the two never meet.
     assign writer_moves_reader = is_writer[h] && writer_unread_zero;
     assign unread_up           = is_writer[h] && mem_write && !is_grant[h];
     assign unread_down         = is_grant[h] && !(is_writer[h] && mem_write);
+
+    // Both neighbours come from the count alone, so the late grant only
+    // selects and never enters a carry chain.
+    assign unread_more         = unread_q[h] + 1'b1;
+    assign unread_less         = unread_q[h] - 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -375,10 +382,10 @@ module bsu_egress_pages
         end
 
         if (unread_up) begin
-          unread_q[h]     <= unread_q[h] + 1'b1;
+          unread_q[h]     <= unread_more;
           unread_any_q[h] <= 1'b1;
         end else if (unread_down) begin
-          unread_q[h]     <= unread_q[h] - 1'b1;
+          unread_q[h]     <= unread_less;
           unread_any_q[h] <= (unread_q[h] != RECORD_CNT_W'(1));
         end
 
@@ -504,11 +511,13 @@ module bsu_egress_pages
   // ends a page.
   record_t     written     [NUM_HEADS] [$];
   record_t     oldest      [NUM_HEADS];
+  logic        fill_known  [NUM_HEADS];
   int unsigned fill_index_q[NUM_HEADS];
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      oldest[h] = (written[h].size() != 0) ? written[h][0] : write_rec_i;
+      oldest[h]     = (written[h].size() != 0) ? written[h][0] : write_rec_i;
+      fill_known[h] = (written[h].size() != 0) || is_writer[h];
     end
   end
 
@@ -522,7 +531,7 @@ module bsu_egress_pages
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (is_writer[h]) written[h].push_back(write_rec_i);
         if (fill_valid_o[h]) begin
-          if (written[h].size() != 0) void'(written[h].pop_front());
+          void'(written[h].pop_front());
           fill_index_q[h] <= (fill_index_q[h] + 1 == PAGE_SIZE) ? 0 : fill_index_q[h] + 1;
         end
       end
@@ -530,6 +539,7 @@ module bsu_egress_pages
   end
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_fill_checks
+    `BSU_ASSERT(a_fill_written, fill_valid_o[h] |-> fill_known[h], clk_i, rst_ni)
     `BSU_ASSERT(a_fill_data, fill_valid_o[h] |-> (fill_rec_o[h] == oldest[h]), clk_i, rst_ni)
     `BSU_ASSERT(a_fill_page_end,
                 fill_valid_o[h] |-> (fill_page_end_o[h] == (fill_index_q[h] + 1 == PAGE_SIZE)),

@@ -61,6 +61,7 @@ module bsu_regfile_head
   localparam int unsigned ERROR_COUNTERS = 7;
   localparam int unsigned ERROR_COUNT_W = 16;
   localparam int unsigned TOTAL_W = 32;
+  localparam int unsigned DROP_LOW_W = 8;
   localparam int unsigned FRAME_COUNT_W = 16;
 
   // Word offsets of the head block
@@ -144,7 +145,9 @@ module bsu_regfile_head
   logic [ERROR_COUNTERS-1:0] error_hit;
   logic [TOTAL_W-1:0] discarded_d, discarded_q;
   logic [TOTAL_W-1:0] drop_total_d, drop_total_q;
-  logic [TOTAL_W:0] drop_sum;
+  logic [DROP_LOW_W:0] drop_low_sum;
+  logic [TOTAL_W-DROP_LOW_W-1:0] drop_high_next;
+  logic drop_high_full;
 
   logic [FRAME_COUNT_W-1:0] frame_count_q;
   logic last_aborted_q;
@@ -317,6 +320,14 @@ module bsu_regfile_head
   assign class_cfg_o = committed_class_q;
   assign bank_o = bank_q;
 
+  // Drop total
+  // The report of a drop only reaches the low byte's adder and the selects. The
+  // upper bits' increment and their all-ones test come from the register
+  // alone, which keeps a 32-bit carry chain out of the egress-to-counter path.
+  assign drop_low_sum = {1'b0, drop_total_q[DROP_LOW_W-1:0]} + (DROP_LOW_W + 1)'(drop_records_i);
+  assign drop_high_next = drop_total_q[TOTAL_W-1:DROP_LOW_W] + 1'b1;
+  assign drop_high_full = &drop_total_q[TOTAL_W-1:DROP_LOW_W];
+
   // Event counters
   // A clearing write in the cycle of an event restarts the count from that
   // event rather than from zero.
@@ -340,13 +351,16 @@ module bsu_regfile_head
       discarded_d = discarded_q;
     end
 
-    drop_sum = {1'b0, drop_total_q} + (TOTAL_W + 1)'(drop_records_i);
     if (write_word[DROP_TOTAL]) begin
       drop_total_d = drop_valid_i ? TOTAL_W'(drop_records_i) : '0;
-    end else if (drop_valid_i) begin
-      drop_total_d = drop_sum[TOTAL_W] ? '1 : drop_sum[TOTAL_W-1:0];
-    end else begin
+    end else if (!drop_valid_i) begin
       drop_total_d = drop_total_q;
+    end else if (!drop_low_sum[DROP_LOW_W]) begin
+      drop_total_d = {drop_total_q[TOTAL_W-1:DROP_LOW_W], drop_low_sum[DROP_LOW_W-1:0]};
+    end else if (drop_high_full) begin
+      drop_total_d = '1;
+    end else begin
+      drop_total_d = {drop_high_next, drop_low_sum[DROP_LOW_W-1:0]};
     end
   end
 

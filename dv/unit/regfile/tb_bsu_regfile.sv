@@ -1171,6 +1171,21 @@ module tb_bsu_regfile
       for (int c = 1; c <= CAUSES; c++) write_ok(head_addr(h, OFF_ERR_BASE + 4 * c), 0);
     end
 
+    // Carries out of the low byte of DROP_TOTAL, into one and into all upper bytes
+    dut.g_head[0].u_head.drop_total_q = 32'h0001_23FC;
+    m_drop_total[0] = 32'h0001_23FC;
+    e = '0;
+    e.drop_valid[0] = 1'b1;
+    e.drop_records[0] = 7;
+    pulse(e);
+    read_check(head_addr(0, OFF_DROP_TOTAL), 32'h0001_2403);
+    dut.g_head[0].u_head.drop_total_q = 32'h7FFF_FFFD;
+    m_drop_total[0] = 32'h7FFF_FFFD;
+    e.drop_records[0] = 4;
+    pulse(e);
+    read_check(head_addr(0, OFF_DROP_TOTAL), 32'h8000_0001);
+    write_ok(head_addr(0, OFF_DROP_TOTAL), 0);
+
     // 32-bit counters, preloaded near the top
     dut.g_head[0].u_head.discarded_q = 32'hFFFF_FFFD;
     m_discarded[0] = 32'hFFFF_FFFD;
