@@ -15,11 +15,11 @@ GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test test-model test-unit test-top test-header elab formal mutants quality synth pnr signoff clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-model test-unit test-top test-header coverage elab formal mutants quality synth pnr signoff clean
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
@@ -52,7 +52,10 @@ test-top:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD) -j $(JOBS)
 
 test-header:
-	$(MAKE) -C dv/header test sim BUILD_DIR=$(abspath $(BUILD))/header
+	$(MAKE) -j3 -C dv/header test sim BUILD_DIR=$(abspath $(BUILD))/header
+
+coverage: test
+	$(PYTHON) dv/coverage.py --build-dir $(BUILD)
 
 elab:
 	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab

@@ -102,6 +102,20 @@ Top-level scenes
    * - amplitude zero with and without zero margin (DR-11)
      - confidence zero cases at the top (``review_zero_amp``)
      - in the suite
+   * - ``ENABLE`` cleared by a write placed on a beat of the frame: in
+       mid-frame, on the second beat of a pixel, on the frame's last line end
+       and on its second pixel
+     - the beat already sees ``ENABLE`` clear and is discarded with the rest
+       of the frame (``disable_on_beat``)
+     - in the suite
+   * - frames without echoes, with the last pixel's echo only and with echoes
+       in the last row only, with and without blanking
+     - a frame whose first job comes after its last pixel
+       (``work_at_last_line``)
+     - in the suite
+   * - a last line that lasts more than 2^20 cycles (about 11 ms)
+     - the flush paced by the saturated line time (``slow_last_line``)
+     - in the suite
 
 Unit testbenches
 ----------------
@@ -122,15 +136,41 @@ Unit testbenches
    * - register file
      - reset values, access types, errors, commit, counters, interrupt
 
+Regression runs
+---------------
+
+``dv/run_tests.py`` treats scene generation, the Verilator builds and every run
+as tasks of one pool of ``-j`` workers. A run starts as soon as its scene is
+written and, in Verilator, its model is built. The first four-state run of each
+build fills the simulator's cache before the other runs of that build start.
+Among the ready tasks, the one with the longest chain of work behind it goes
+first. The lengths come from ``run_times.json`` in the build folder, which
+every run rewrites, or else from the scene's length in cycles, so the
+performance scenes (``latency_in_phase``, ``isolation``, ``multi_rate`` and
+``full_rate``) start early. ``dv/unit/run_units.py`` runs each Verilator build
+of a unit as a make goal of its own, longest first.
+
+The performance scenes take most of the Verilator run time, because counting
+coverage makes a run about three times slower, yet they hit no line, branch or
+point that the other runs miss. They still count it, because a second model of
+their five builds without counters would cost about as much compile time as it
+saves.
+
 Coverage
 --------
 
 Every Verilator build of ``make test`` counts the design's lines, branches and
 cover points, and every run writes its counts into the build folder
 (``coverage/`` for the top-level scenes, ``unit/<unit>/coverage/`` for the unit
-builds). ``make coverage`` only merges these files and reads the merged report
-with ``dv/coverage.py``, so the regression runs once. Only passing runs count,
-and the four-state runs count nothing.
+builds). ``make coverage`` runs in CI after ``make test``. It only merges these
+files and reads the merged report with ``dv/coverage.py``, so the regression
+runs once. Only passing runs count, and the four-state runs count nothing.
+
+The target fails when the top level or a unit left no data, when a run's data
+or the merged result cannot be parsed, when a file or the total misses the
+threshold below, and when a point of the cover-point table is missing or never
+hit. ``dv/coverage.py --runs PATTERN`` lists every run that hits the matching
+points.
 
 A line is a source line of one of Verilator's statement blocks, and a branch is
 one arm of an ``if``, a ``case`` or a ``?:``. Both are merged over instances,
@@ -171,7 +211,8 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
    * - ``cg_head_error.x_cause_phase.*``
      - every error cause in mid-frame, during a flush and right after a frame
        start
-     - ``error_matrix``, ``enable_toggle`` and ``random_multihead``
+     - ``error_matrix``, ``enable_toggle`` (disable during a flush) and
+       ``disable_on_beat`` (disable right after a frame start)
    * - ``cov_commit_same_cycle_write``
      - a commit in the same cycle as a shadow write
      - ``commit_race``
@@ -183,58 +224,59 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - ``commit_race``, register-file unit test
    * - ``cov_unarmed_frame``
      - a frame start without an armed shadow
-     - ``b2b_equal``
+     - ``b2b_equal``, ``commit_race`` and most scenes with several frames
    * - ``cov_abort_behind_flush``
      - an abort parked behind a flush
-     - not in the RTL yet
+     - ``error_matrix``, ``truncate_rows``, ``enable_toggle``, former unit test
    * - ``cov_write_behind_sweep``
      - a write of the next frame behind a flush sweep
-     - not in the RTL yet
+     - ``b2b_equal``, ``b2b_wider``, ``error_matrix``
    * - ``cov_flush_dda``
      - the paced flush path
-     - not in the RTL yet
+     - ``b2b_equal``, ``b2b_wider``, ``error_matrix``
    * - ``cov_final_wait_bound``
      - a final that waits within one cycle of its bound
-     - ``latency_in_phase``
+     - see the table of wait bounds below
    * - ``cov_early_wait_bound``
      - early work that waits within one cycle of its bound
-     - ``latency_in_phase``
+     - see the table of wait bounds below
    * - ``cg_egress_drop.x_head_kind.*``
      - ghost-first and whole-pixel drops of every head
-     - ``ghost_drop`` and ``stall_frame`` at four heads, except head 3
+     - ``ghost_drop`` at two heads (head 0) and at four heads on seeds 89 (head
+       1) and 91 (head 3), ``stall_frame`` at four heads (head 2)
    * - ``cov_drop_ghost``
      - a ghost-first drop
-     - ``ghost_drop``
+     - ``ghost_drop``, ``stall_drops``, egress unit test
    * - ``cov_drop_pixel``
      - a whole-pixel drop
-     - ``ghost_drop``
+     - ``ghost_drop``, ``stall_drops``, egress unit test
    * - ``cov_page_reuse``
      - a freed egress page taken again
-     - ``latency_in_phase``
+     - ``latency_in_phase``, ``full_rate``, ``b2b_equal``
    * - ``cov_cut_through``
      - a record that leaves through the cut-through path
-     - ``latency_in_phase``
+     - ``latency_in_phase`` and nearly every scene
    * - ``cov_prefetch``
      - a pixel that leaves through the prefetch path
-     - ``ghost_drop``
+     - ``ghost_drop``, ``stall``, ``r1_mixed_half``
    * - ``cov_mode_off_ghost``
      - a ghost in mode off
      - ``modes``
    * - ``cov_mode_flag_ghost``
      - a ghost in mode flag
-     - ``modes``
+     - ``modes`` and most scenes
    * - ``cov_mode_remove_ghost``
      - a ghost in mode remove
-     - ``modes``
+     - ``modes``, ``ghost_last``
    * - ``cov_conf_0``
      - confidence 0
-     - ``review_zero_amp``
+     - ``review_zero_amp``, ``hand_worked``
    * - ``cov_conf_128``
      - confidence 128
-     - ``review_zero_amp``
+     - ``review_zero_amp`` and most scenes
    * - ``cov_conf_255``
      - confidence 255
-     - ``review_zero_amp``
+     - ``review_zero_amp``, ``ghost_last``
    * - ``cov_abort_with_start``
      - an abort marker and a frame-start beat in the same cycle
      - ``errors``, ``truncate_rows``
@@ -246,13 +288,13 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - ingress unit test
    * - ``cov_partial_pixel_thrown``
      - an abort that throws away valid beats of a partial pixel
-     - ``error_matrix``, ingress unit test
+     - ``error_matrix``, ``disable_on_beat``, ingress unit test
    * - ``cov_discard_backlog``
      - discard pulses that are held back and counted later
      - ``error_matrix``, ingress unit test
    * - ``cov_disable_with_beat``
      - an enable clear in the cycle of a beat of the frame
-     - none yet
+     - ``disable_on_beat``
    * - ``cov_start_line_end``
      - a line end on a frame-start beat, which is ignored
      - ``error_matrix``, ingress unit test
@@ -268,3 +310,65 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
    * - ``cov_count_clear_meets_error``
      - an error-counter clear in the cycle of an error
      - register-file unit test
+   * - ``cov_every_head_requests``
+     - every head asks for the line store in the same cycle
+     - ``latency_in_phase`` and every multi-head scene
+   * - ``cov_write_then_read``
+     - a line-store read granted right after a write
+     - ``b2b_equal``, ``error_matrix``, ``ghost_drop``
+   * - ``c_abort_no_pixel``
+     - an abort of a frame that has no pixel in the former
+     - ``error_matrix``, ``truncate_rows``, former unit test
+   * - ``c_abort_waits_park``
+     - an abort that waits while another one is parked
+     - ``error_matrix``, ``errors``, former unit test
+   * - ``c_bank_wait``
+     - a frame start that waits for its bank
+     - former unit test
+   * - ``c_forced_step``
+     - a sweep column forced by a waiting pixel or abort
+     - ``b2b_equal``, ``error_matrix``, ``random_multihead``
+   * - ``c_rewind``
+     - an abort before row R, which hands back parity and slots
+     - ``review_commit_rewind``, ``truncate_rows``, ``disable_on_beat``
+   * - ``c_partial_drop``
+     - an aborted center that is scored for some echoes only
+     - ``error_matrix``, ``enable_toggle``, ``empty_last``
+   * - ``c_step_on_take``
+     - a window step in the cycle that a job is taken
+     - ``b2b_equal`` and most scenes
+
+Wait bounds
+~~~~~~~~~~~
+
+A final waits at most ``(NUM_HEADS - 1) x ECHOES`` cycles for its first echo,
+and early work waits at most the sum of ``2 x ECHOES x SCHED_WEIGHT`` over the
+other heads. ``a_final_wait_bound`` and ``a_early_wait_bound`` check both in
+every run. The cover points only show that a wait came within one cycle of its
+bound, and because they merge over builds, a single-head build (bound 0) hits
+``cov_final_wait_bound`` in every scene. The runs below reach each bound at
+each head count. Note that no top-level scene brings a final within one cycle
+of its bound at three or four heads, where only the engine unit test does, and
+that no run at all brings early work to its bound at three heads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Heads
+     - Final wait bound reached by
+     - Early wait bound reached by
+   * - 1
+     - every single-head scene
+     - every single-head scene at R = 2
+   * - 2
+     - ``latency_in_phase`` (h2_c512_e3_r2, h2_c512_e4_r2), ``b2b_equal``,
+       ``commit_race``, engine unit test (2 heads, 3 echoes)
+     - ``latency_in_phase`` (h2_c512_e3_r2, h2_c512_e4_r2), ``b2b_equal``,
+       ``isolation``
+   * - 3
+     - engine unit test (3 heads, 2 echoes, and 3 echoes aligned)
+     - none
+   * - 4
+     - engine unit test (4 heads, 1 and 4 echoes)
+     - ``latency_in_phase`` (h4_c512_e3_r2, h4_c512_e4_r2), ``stall_frame``,
+       ``review_abort_load``, engine unit test (4 heads, 3 and 4 echoes)

@@ -182,19 +182,25 @@ def cover_key(fields):
     return ("user", source_path(fields.get("f", "")), fields.get("o", ""))
 
 
-def runs_hitting(runs):
-    """For every cover point, the runs that hit it; runs are (name, data file) pairs."""
-    hits = defaultdict(list)
-    for name, path in runs:
-        for line in path.read_text(errors="replace").splitlines():
-            if "\x01t\x02user" not in line and "\x01t\x02covergroup" not in line:
-                continue
-            match = POINT_LINE.match(line)
-            if match and int(match["count"]):
-                key = cover_key(parse_key(match["key"]))
-                if name not in hits[key]:
-                    hits[key].append(name)
-    return hits
+def scan_run(path):
+    """Cover points that one run hit; raises ValueError when the file is not a
+    complete Verilator coverage file, which verilator_coverage would skip."""
+    text = path.read_text(errors="replace")
+    lines = text.splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise ValueError(f"{path}: not a Verilator coverage file")
+    if not text.endswith("\n") or len(lines) < 2:
+        raise ValueError(f"{path}: cut short")
+    hit = set()
+    for number, line in enumerate(lines[1:], 2):
+        match = POINT_LINE.match(line)
+        if not match:
+            if line.strip():
+                raise ValueError(f"{path}:{number}: cannot parse")
+            continue
+        if int(match["count"]) and ("\x01t\x02user" in line or "\x01t\x02covergroup" in line):
+            hit.add(cover_key(parse_key(match["key"])))
+    return hit
 
 
 def merge(files, merged):
@@ -315,6 +321,8 @@ def main():
     parser.add_argument("--plan", default=str(PLAN), help="document with the cover point table")
     parser.add_argument("--annotate", action="store_true",
                         help="also write annotated sources into coverage/report/annotate")
+    parser.add_argument("--runs", metavar="PATTERN", action="append", default=[],
+                        help="list every run that hits the points matching PATTERN")
     args = parser.parse_args()
     build = Path(args.build_dir).resolve()
     report_dir = build / "coverage" / "report"
@@ -331,6 +339,19 @@ def main():
         if not found:
             problems.append(f"no coverage data of unit {unit} in {build / 'unit' / unit}")
         runs += [(f"unit {unit} {path.stem}", path) for path in found]
+
+    # Every run file must parse, because the merge skips what it cannot read
+    hits = defaultdict(list)
+    readable = []
+    for name, path in runs:
+        try:
+            for key in scan_run(path):
+                hits[key].append(name)
+            readable.append((name, path))
+        except (OSError, ValueError) as error:
+            problems.append(f"run data unreadable: {error}")
+    runs = readable
+    top_count = sum(1 for name, path in runs if not name.startswith("unit "))
     files = [path for name, path in runs]
 
     merged = report_dir / "merged.dat"
@@ -352,7 +373,7 @@ def main():
     problems += waiver_problems
     design = read_rtl_list(RTL_LIST)
     units, covers = collect(points, design, waivers)
-    for key, runs_of_point in runs_hitting(runs).items():
+    for key, runs_of_point in hits.items():
         if key in covers:
             covers[key].runs = runs_of_point
 
@@ -408,6 +429,12 @@ def main():
         out += ["", "Cover points outside the plan"]
         out += [f"  {point.name:52s} {f'hit {point.count}' if point.count else 'not hit':12s} "
                 f"{', '.join(point.runs[:2]) if point.runs else point.where}" for point in others]
+
+    for pattern in args.runs:
+        out += ["", f"Runs that hit {pattern}"]
+        for key, point in sorted(covers.items()):
+            if fnmatch.fnmatchcase(point.name, pattern):
+                out += [f"  {point.name}: {', '.join(point.runs) if point.runs else 'none'}"]
 
     if waiver_notes:
         out += ["", "Waivers whose lines have moved"] + [f"  {note}" for note in waiver_notes]

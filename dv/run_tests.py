@@ -2,13 +2,13 @@
 """Top-level regression: generate the scenes, build the testbench, run every scene in both simulators."""
 
 import argparse
+import json
 import os
 import re
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -24,6 +24,16 @@ SIMULATORS = ("verilator", "sim4")
 GENERATE_LIMIT_S = 600
 COMPILE_LIMIT_S = 1800
 RUN_LIMIT_S = 3600
+
+# Seconds of the last runs, which order the next ones
+TIMES_FILE = "run_times.json"
+
+# First guesses without a times file: seconds per thousand scene cycles and
+# head, and for a Verilator build
+GUESS_MS_PER_KCYCLE = {"verilator": 13.0, "sim4": 4.0}
+GUESS_GENERATE_S = 20.0
+GUESS_BUILD_S = 120.0
+GUESS_SIM4_COMPILE_S = 30.0
 
 ERROR_PATTERN = re.compile(r"%Error|assertion \S+ failed|FATAL", re.IGNORECASE)
 
@@ -55,6 +65,7 @@ class Scene:
     later: bool
     folder: Path = None
     problem: str = ""
+    generate_s: float = 0.0
 
 
 @dataclass
@@ -71,8 +82,17 @@ class Result:
 class Compiled:
     ok: bool = False
     problem: str = ""
-    lock: threading.Lock = field(default_factory=threading.Lock)
-    warmed: bool = False
+    seconds: float = 0.0
+
+
+@dataclass
+class Task:
+    name: str
+    action: object
+    estimate: float
+    needs: list = field(default_factory=list)
+    slots: int = 1
+    done: bool = False
 
 
 def read_regression(path):
@@ -177,7 +197,7 @@ def generate(scene, build_dir):
                          f"{last_line(log)}")
     elif not (scene.folder / "build.txt").exists():
         scene.problem = "scene generation wrote no build.txt"
-    return time.time() - start
+    scene.generate_s = time.time() - start
 
 
 def verilator_build(build, build_dir, compiled, rtl_list, coverage, jobs):
@@ -189,12 +209,11 @@ def verilator_build(build, build_dir, compiled, rtl_list, coverage, jobs):
     if coverage:
         command += COVERAGE_FLAGS
     command += [f"-G{name}={value}" for name, value in build.parameters().items()]
-    code, _ = run_command(command, build_dir / "logs" / f"verilator_{build.name}.log",
-                          COMPILE_LIMIT_S)
+    log = build_dir / "logs" / f"verilator_{build.name}.log"
+    code, compiled.seconds = run_command(command, log, COMPILE_LIMIT_S)
     compiled.ok = code == 0 and (out / "Vbsu_tb").exists()
     if not compiled.ok:
-        compiled.problem = (f"Verilator build failed: "
-                            f"{last_line(build_dir / 'logs' / f'verilator_{build.name}.log', ERROR_PATTERN)}")
+        compiled.problem = f"Verilator build failed: {last_line(log, ERROR_PATTERN)}"
 
 
 def coverage_file(scene, build_dir):
@@ -234,6 +253,81 @@ def run_sim4(scene, build_dir, limit, trace, rtl_list):
         command.append("+trace")
     code, seconds = run_command(command, log, limit)
     return (*judge(code, log, limit), seconds, log)
+
+
+def schedule(tasks, workers):
+    """Runs tasks on worker threads. The ready task with the longest path to
+    the end goes first, so long chains start early and every slot stays busy.
+    Estimates may be functions, because a run's length is known only once
+    its scene is written."""
+    followers = {id(task): [] for task in tasks}
+    for task in tasks:
+        for need in task.needs:
+            followers[id(need)].append(task)
+    waiting = list(tasks)
+    free = workers
+    condition = threading.Condition()
+
+    def pick():
+        paths = {}
+
+        def path(task):
+            if id(task) not in paths:
+                cost = task.estimate() if callable(task.estimate) else task.estimate
+                paths[id(task)] = cost + max((path(after) for after in followers[id(task)]),
+                                             default=0.0)
+            return paths[id(task)]
+
+        ready = [task for task in waiting
+                 if task.slots <= free and all(need.done for need in task.needs)]
+        return max(ready, key=path) if ready else None
+
+    def worker():
+        nonlocal free
+        while True:
+            with condition:
+                while True:
+                    if not waiting:
+                        return
+                    task = pick()
+                    if task:
+                        waiting.remove(task)
+                        free -= task.slots
+                        break
+                    condition.wait()
+            try:
+                task.action()
+            finally:
+                with condition:
+                    task.done = True
+                    free += task.slots
+                    condition.notify_all()
+
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(workers)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
+def scene_cycles(scene):
+    """Cycles a scene runs. The model sets the watchdog to twice that plus
+    20000 cycles."""
+    try:
+        for line in (scene.folder / "control.txt").read_text().splitlines():
+            words = line.split()
+            if words[:1] == ["watchdog"]:
+                return max(int(words[1]) - 20000, 0) / 2
+    except (OSError, ValueError, IndexError, TypeError):
+        pass
+    return 100000
+
+
+def read_times(path):
+    try:
+        return json.loads(path.read_text())
+    except (OSError, ValueError):
+        return {}
 
 
 def known_reason(known, scene, simulator):
@@ -283,64 +377,40 @@ def main():
     coverage = args.coverage and "verilator" in simulators
 
     # A full run replaces the coverage data of earlier runs
-    if coverage and not args.only:
+    full = not args.only and Path(args.tests).resolve() == REGRESSION.resolve()
+    if coverage and full:
         for stale in (build_dir / "coverage").glob("*.dat"):
             stale.unlink()
 
-    # Scenes and builds
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        list(pool.map(lambda scene: generate(scene, build_dir), active))
+    # One task per scene, build and run
+    times_path = build_dir / TIMES_FILE
+    times = read_times(times_path)
+    started = time.time()
+    build_jobs = max(1, min(2, workers // 4))
     builds = {}
     for scene in active:
         builds.setdefault(scene.build, Compiled())
-    if "verilator" in simulators:
-        # Builds in parallel share the -j budget between them
-        parallel = min(workers, len(builds) or 1)
-        jobs = max(workers // parallel, 1)
-        with ThreadPoolExecutor(max_workers=parallel) as pool:
-            list(pool.map(lambda item: verilator_build(item[0], build_dir, item[1], rtl_list,
-                                                       coverage, jobs),
-                          builds.items()))
 
-    def run(job):
-        scene, simulator = job
-        if scene.problem:
-            return Result(scene, simulator, "FAIL", 0.0, scene.problem)
-        compiled = builds[scene.build]
-        if simulator == "verilator":
-            if not compiled.ok:
-                return Result(scene, simulator, "FAIL", 0.0, compiled.problem)
-            status, reason, seconds, log = run_verilator(scene, build_dir, args.timeout, args.trace,
-                                                         coverage)
-        else:
-            # The first run of a build fills the simulator's cache alone
-            with compiled.lock:
-                if not compiled.warmed:
-                    compiled.warmed = True
-                    status, reason, seconds, log = run_sim4(scene, build_dir, args.timeout,
-                                                            args.trace, rtl_list)
-                    return Result(scene, simulator, status, seconds, reason, log)
-            status, reason, seconds, log = run_sim4(scene, build_dir, args.timeout, args.trace,
-                                                    rtl_list)
-        return Result(scene, simulator, status, seconds, reason, log)
+    results = []
+    printing = threading.Lock()
+    counts = {"passed": 0, "failed": 0, "known": 0, "unexpected": 0}
 
-    jobs = [(scene, simulator) for scene in active for simulator in simulators]
-    passed = failed = known_failed = unexpected = 0
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        for result in pool.map(run, jobs):
-            name = known_reason(known, result.scene, result.simulator)
-            note = ""
+    def report(result):
+        name = known_reason(known, result.scene, result.simulator)
+        note = ""
+        with printing:
+            results.append(result)
             if result.status == "FAIL" and name:
                 result.status = "KNOWN"
-                known_failed += 1
+                counts["known"] += 1
                 note = f"known issue: {known[name]}"
             elif result.status == "FAIL":
-                failed += 1
+                counts["failed"] += 1
                 note = result.reason
             else:
-                passed += 1
+                counts["passed"] += 1
                 if name:
-                    unexpected += 1
+                    counts["unexpected"] += 1
                     note = f"unexpected pass, listed in known_issues.txt as {name}"
             print(f"{result.scene.name:16s} s{result.scene.seed:<4d} {result.scene.build.name:16s} "
                   f"{result.simulator:9s} "
@@ -348,13 +418,101 @@ def main():
             if result.status != "PASS" and result.log:
                 print(f"{'':22s} log: {result.log}", flush=True)
 
-    if known_failed or unexpected:
-        print(f"{known_failed} known issues failed as listed, {unexpected} unexpected passes")
-    summary = f"{passed} passed, {failed} failed"
+    def run(scene, simulator):
+        if scene.problem:
+            report(Result(scene, simulator, "FAIL", 0.0, scene.problem))
+            return
+        if simulator == "verilator":
+            compiled = builds[scene.build]
+            if not compiled.ok:
+                report(Result(scene, simulator, "FAIL", 0.0, compiled.problem))
+                return
+            outcome = run_verilator(scene, build_dir, args.timeout, args.trace, coverage)
+        else:
+            outcome = run_sim4(scene, build_dir, args.timeout, args.trace, rtl_list)
+        status, reason, seconds, log = outcome
+        report(Result(scene, simulator, status, seconds, reason, log))
+
+    def run_key(scene, simulator):
+        return f"{simulator} {scene.name} {scene.build.name} s{scene.seed}"
+
+    def guess(scene, simulator, compile_s=0.0):
+        if run_key(scene, simulator) in times:
+            return times[run_key(scene, simulator)]
+        cycles = scene_cycles(scene) if scene.folder else 100000
+        return GUESS_MS_PER_KCYCLE[simulator] * cycles / 1000 * scene.build.heads + compile_s
+
+    tasks = []
+    build_tasks = {}
+    if "verilator" in simulators:
+        for build, compiled in builds.items():
+            build_tasks[build] = Task(
+                f"verilator {build.name}",
+                lambda build=build, compiled=compiled: verilator_build(
+                    build, build_dir, compiled, rtl_list, coverage, build_jobs),
+                times.get(f"build {build.name}", GUESS_BUILD_S), slots=min(build_jobs, workers))
+    generated = {}
+    for scene in active:
+        key = f"gen {scene.name} {scene.build.name} s{scene.seed}"
+        generated[id(scene)] = Task(key, lambda scene=scene: generate(scene, build_dir),
+                                    times.get(key, GUESS_GENERATE_S))
+    tasks += list(build_tasks.values()) + list(generated.values())
+
+    # The first four-state run of each build fills the simulator's cache
+    # alone, and the build's other runs wait for it
+    sim4_first = {}
+    for scene in active:
+        for simulator in simulators:
+            needs = [generated[id(scene)]]
+            compile_s = 0.0
+            if simulator == "verilator":
+                needs.append(build_tasks[scene.build])
+            elif scene.build in sim4_first:
+                needs.append(sim4_first[scene.build])
+            else:
+                compile_s = GUESS_SIM4_COMPILE_S
+            task = Task(run_key(scene, simulator),
+                        lambda scene=scene, simulator=simulator: run(scene, simulator),
+                        lambda scene=scene, simulator=simulator, compile_s=compile_s:
+                        guess(scene, simulator, compile_s), needs)
+            if simulator == "sim4" and scene.build not in sim4_first:
+                sim4_first[scene.build] = task
+            tasks.append(task)
+    schedule(tasks, workers)
+    wall = time.time() - started
+
+    # Times for the next run's order
+    for scene in active:
+        if not scene.problem:
+            times[f"gen {scene.name} {scene.build.name} s{scene.seed}"] = round(scene.generate_s, 1)
+    for result in results:
+        scene = result.scene
+        if result.seconds:
+            times[run_key(scene, result.simulator)] = round(result.seconds, 1)
+    for build in build_tasks:
+        if builds[build].ok:
+            times[f"build {build.name}"] = round(builds[build].seconds, 1)
+    try:
+        times_path.parent.mkdir(parents=True, exist_ok=True)
+        times_path.write_text(json.dumps(times, indent=0, sort_keys=True) + "\n")
+    except OSError:
+        pass
+
+    longest = sorted(results, key=lambda result: -result.seconds)[:8]
+    build_s = sum(compiled.seconds for compiled in builds.values())
+    print(f"{len(results)} runs in {wall:.0f}s with -j {workers}, {len(build_tasks)} Verilator "
+          f"builds took {build_s:.0f}s in all; longest runs:")
+    for result in longest:
+        print(f"  {result.scene.folder.name if result.scene.folder else result.scene.name} "
+              f"{result.simulator} {result.seconds:.0f}s")
+    if counts["known"] or counts["unexpected"]:
+        print(f"{counts['known']} known issues failed as listed, "
+              f"{counts['unexpected']} unexpected passes")
+    summary = f"{counts['passed']} passed, {counts['failed']} failed"
     if skipped:
         summary += f", {skipped} skipped"
     print(summary)
-    return 1 if failed else 0
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":

@@ -2,7 +2,9 @@
 """Run every unit testbench under dv/unit: make targets test (Verilator) and sim (four-state)."""
 
 import argparse
+import json
 import os
+import re
 import subprocess
 import sys
 import time
@@ -13,13 +15,40 @@ ROOT = Path(__file__).resolve().parents[2]
 UNIT_DIR = ROOT / "dv" / "unit"
 WALL_LIMIT_S = 1200
 TARGETS = ("test", "sim")
+TIMES_FILE = "unit_times.json"
+
+# First guesses without a times file, in seconds per build
+GUESS_S = {"test": 120.0, "sim": 15.0}
 
 
-def run_unit(name, target, build, coverage):
+def goals_of(name, target, out):
+    """The per-build goals behind a unit's target, so that builds of one unit
+    can run side by side. A unit with one build keeps its target.
+
+    Four-state goals stay whole because some units share the simulator's
+    cache between builds, and they take seconds only.
+    """
+    if target != "test":
+        return [target]
+    command = ["make", "-C", str(UNIT_DIR / name), "-p", "-q", target, f"BUILD_DIR={out}"]
+    try:
+        text = subprocess.run(command, capture_output=True, text=True, timeout=60).stdout
+    except (OSError, subprocess.TimeoutExpired):
+        return [target]
+    for line in text.splitlines():
+        match = re.fullmatch(rf"{re.escape(target)}:(.*)", line)
+        if match:
+            goals = match[1].split()
+            if len(goals) > 1 and all(goal.startswith(str(out)) for goal in goals):
+                return goals
+    return [target]
+
+
+def run_goal(name, target, goal, build, coverage):
     out = build / name
-    out.mkdir(parents=True, exist_ok=True)
-    log = out / f"{target}.log"
-    command = ["make", "-C", str(UNIT_DIR / name), target, f"BUILD_DIR={out}"]
+    label = Path(goal).name if goal != target else target
+    log = out / f"{label}.make.log"
+    command = ["make", "-C", str(UNIT_DIR / name), goal, f"BUILD_DIR={out}"]
     if not coverage:
         command.append("COVERAGE=")
     start = time.time()
@@ -30,7 +59,7 @@ def run_unit(name, target, build, coverage):
         except subprocess.TimeoutExpired:
             handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
             code = -1
-    return name, target, code == 0, time.time() - start, log
+    return name, target, label, code == 0, time.time() - start, log
 
 
 def main():
@@ -60,15 +89,42 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    jobs = [(name, target) for name in names for target in targets]
-    with ThreadPoolExecutor(max_workers=args.j) as pool:
-        results = list(pool.map(lambda job: run_unit(job[0], job[1], build, args.coverage),
-                                jobs))
+    # Longest goals first, so that -j stays full to the end
+    times_path = build / TIMES_FILE
+    try:
+        times = json.loads(times_path.read_text())
+    except (OSError, ValueError):
+        times = {}
+    jobs = []
+    for name in names:
+        (build / name).mkdir(parents=True, exist_ok=True)
+        for target in targets:
+            for goal in goals_of(name, target, build / name):
+                label = Path(goal).name if goal != target else target
+                jobs.append((times.get(f"{name} {label}", GUESS_S[target]), name, target, goal))
+    jobs.sort(key=lambda job: -job[0])
+
+    started = time.time()
+    with ThreadPoolExecutor(max_workers=max(args.j, 1)) as pool:
+        results = list(pool.map(lambda job: run_goal(job[1], job[2], job[3], build,
+                                                     args.coverage), jobs))
+    wall = time.time() - started
 
     failed = 0
-    for name, target, ok, secs, log in results:
-        print(f"unit {name:10s} {target:5s} {'PASS' if ok else 'FAIL'} {secs:7.1f}s  {log}")
+    for name, target, label, ok, secs, log in sorted(results):
+        print(f"unit {name:10s} {label:16s} {'PASS' if ok else 'FAIL'} {secs:7.1f}s  {log}")
         failed += not ok
+        if ok:
+            times[f"{name} {label}"] = round(secs, 1)
+        elif target == "test":
+            # Only passing runs count towards coverage
+            for data in (build / name / "coverage").glob("*.dat"):
+                data.unlink()
+    try:
+        times_path.write_text(json.dumps(times, indent=0, sort_keys=True) + "\n")
+    except OSError:
+        pass
+    print(f"{len(results)} unit goals in {wall:.0f}s with -j {max(args.j, 1)}")
     print(f"{len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

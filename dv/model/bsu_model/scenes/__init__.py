@@ -2,8 +2,8 @@
 
 from functools import partial
 
-from . import (directed, matrix, multihead, random_multihead, randomized,
-               rate, review)
+from . import (coverage, directed, matrix, multihead, random_multihead,
+               randomized, rate, review)
 
 SCENES = {
     "random": randomized.build_random,
@@ -51,6 +51,9 @@ SCENES = {
     "rate_row_r_early": partial(rate.build_rate_row_r, early=True),
     "rate_all_heads": rate.build_rate_all_heads,
     "rate_isolation": rate.build_rate_isolation,
+    "disable_on_beat": coverage.build_disable_on_beat,
+    "work_at_last_line": coverage.build_work_at_last_line,
+    "slow_last_line": coverage.build_slow_last_line,
     "error_matrix": matrix.build_error_matrix,
     "reconfig_b2b": matrix.build_reconfig_b2b,
     "truncate_rows": matrix.build_truncate_rows,
