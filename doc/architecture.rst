@@ -83,14 +83,18 @@ weighted round-robin by ``SCHED_WEIGHT`` in units of one center. A head's
 final always goes before its own early work, because the early work belongs to
 the next center and would overwrite the partial sums.
 
-**Scorer** is a pipeline: range difference, gate and w index; c x I with the w
-lookup alongside; the products with the two halves of w; the eight-way adds of
-those products; the partial sum; F x M; the logarithms of F x M and of the
-amplitude beside the ghost comparison; and the confidence with the mode. Each
-multiply has a stage of its own, and a partial sum is read, added and written
-back in one stage, so the next phase of the same echo sees it without
-forwarding. The scorer ends every pixel with a pixel-end item carrying its
-record count, zero included.
+**Scorer** is a pipeline: range gate and range difference; c x I with the
+distance, w index and w lookup alongside; the product with w; the add tree of
+the eight lanes; the partial sum; the rows of F x M beside the low half of F;
+F and the low half of F x M; the high half of F x M and the floor test; the
+logarithms of F x M and of the amplitude beside the ghost comparison; and the
+confidence with the mode. Products and sums stay in carry-save form (a sum row
+and a carry row) up to the partial sum, and F and F x M are each resolved over
+two stages with the carry registered between them, so no stage holds a carry
+chain longer than 21 bits. A partial sum is kept in carry-save form too and is
+read, compressed and written back in one stage, so the next phase of the same
+echo sees it without forwarding. The scorer ends every pixel with a pixel-end
+item carrying its record count, zero included.
 
 End-of-frame tokens follow each head's work through the scheduler, scorer and
 egress. They cost no engine cycle and carry the frame's statistics, which each

@@ -1,11 +1,12 @@
 // Ghost scorer
 //
-// We score one phase of one echo a cycle in eight lanes, one kernel position each, and add the
-// lane terms exactly. Early phases leave their sum in a partial-sum register per head and echo, and
-// the final (or whole) phase adds it to give the flare F, which then goes through the margin
-// product, the log2 for the confidence, the ghost test and the head's mode. An end-of-frame token
-// parks its statistics in its head's slot and sends only a marker down a side pipe of the same
-// depth, so it leaves behind every item of its head issued before it.
+// We score one phase of one echo a cycle in eight lanes, one kernel position each. The lane products
+// and their sum stay in carry-save form (a sum row and a carry row) through the partial-sum
+// registers, one per head and echo, and the flare F and the margin product F x M are resolved over
+// two stages each with the carry registered halfway, so no stage holds a carry chain longer than
+// 21 bits. F x M then gives the log2 for the confidence, the ghost test and the head's mode. An
+// end-of-frame token parks its statistics in its head's slot and sends only a marker down a side
+// pipe of the same depth, so it leaves behind every item of its head issued before it.
 
 `include "bsu_assert.svh"
 
@@ -38,8 +39,6 @@ module bsu_scorer
     output logic        [NUM_HEADS-1:0] eof_room_o
 );
 
-  localparam int unsigned HALF_SUM_W = TERM_HALF_W + $clog2(LANES);
-  localparam int unsigned WEIGHT_HALF_W = COEF_W / 2;
   localparam int unsigned LOG_W = 9;
   localparam int unsigned CONF_DIFF_W = LOG_W + 2;
   // L(A x 2^20) is L(A) + 160, and the confidence is centered at 128.
@@ -50,10 +49,18 @@ module bsu_scorer
   localparam int unsigned ST_PRODUCT = 1;
   localparam int unsigned ST_TERM = 2;
   localparam int unsigned ST_SUM = 3;
-  localparam int unsigned ST_FLARE = 4;
-  localparam int unsigned ST_MARGIN = 5;
-  localparam int unsigned ST_LOG = 6;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned ST_ACCUMULATE = 4;
+  localparam int unsigned ST_SCALE = 5;
+  localparam int unsigned ST_FLARE = 6;
+  localparam int unsigned ST_MARGIN = 7;
+  localparam int unsigned ST_LOG = 8;
+  localparam int unsigned STAGES = 9;
+
+  // Split points of the two wide sums
+  localparam int unsigned FLARE_LOW_W = 17;
+  localparam int unsigned FLARE_HIGH_W = FLARE_W - FLARE_LOW_W;
+  localparam int unsigned PRODUCT_LOW_W = 21;
+  localparam int unsigned PRODUCT_HIGH_W = FM_W - PRODUCT_LOW_W;
 
   typedef struct packed {
     logic [HEAD_W-1:0]     head;
@@ -80,6 +87,25 @@ module bsu_scorer
     return (phase == PHASE_FINAL) || (phase == PHASE_WHOLE);
   endfunction
 
+  // Rows are as wide as the margin product, the widest sum here.
+  typedef logic [FM_W-1:0] row_t;
+  typedef row_t [1:0] row_pair_t;
+
+  // Carry-save adder: sum row in [0], carry row in [1]
+  function automatic row_pair_t csa(input row_t a, input row_t b, input row_t c);
+    row_pair_t out;
+    out[0] = a ^ b ^ c;
+    out[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return out;
+  endfunction
+
+  function automatic row_pair_t compress4(input row_t a, input row_t b, input row_t c,
+                                          input row_t d);
+    row_pair_t first;
+    first = csa(a, b, c);
+    return csa(first[0], first[1], d);
+  endfunction
+
   // Stage valids and tags
   logic [STAGES-1:0] stage_valid_q;
   tag_t [STAGES-1:0] stage_tag_q;
@@ -96,7 +122,7 @@ module bsu_scorer
     issue_tag.center     = issue_i.center;
   end
 
-  // Only final and whole phases go past the flare stage.
+  // Only final and whole phases go past the partial-sum stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
@@ -105,7 +131,7 @@ module bsu_scorer
       stage_valid_q[ST_GATE] <= issue_i.valid;
       if (issue_i.valid) stage_tag_q[ST_GATE] <= issue_tag;
       for (int unsigned s = 1; s < STAGES; s++) begin
-        if (s == ST_FLARE) begin
+        if (s == ST_ACCUMULATE) begin
           stage_valid_q[s] <= stage_valid_q[s-1] && phase_scores(stage_tag_q[s-1].phase);
         end else begin
           stage_valid_q[s] <= stage_valid_q[s-1];
@@ -120,6 +146,7 @@ module bsu_scorer
   bank_cfg_t gate_bank;
   bank_cfg_t product_bank;
   bank_cfg_t flare_bank;
+  bank_cfg_t floor_bank;
   bank_cfg_t log_bank;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -144,8 +171,8 @@ module bsu_scorer
   end
 
   // Lanes
-  logic [LANES-1:0][TERM_HALF_W-1:0] term_low;
-  logic [LANES-1:0][TERM_HALF_W-1:0] term_high;
+  logic [LANES-1:0][TERM_W-1:0] term_sum;
+  logic [LANES-1:0][TERM_W-1:0] term_carry;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     bsu_scorer_lane u_lane (
@@ -155,89 +182,132 @@ module bsu_scorer
         .center_range_i(issue_i.center.echo.range),
         .aggressor_i   (issue_i.lanes[l]),
         .range_gate_i  (gate_bank.range_gate),
-        .w_shift_i     (gate_bank.w_shift),
         .coef_i        (lane_coef[l]),
         .product_load_i(stage_valid_q[ST_GATE]),
+        .w_shift_i     (product_bank.w_shift),
         .wtable_i      (product_bank.wtable),
         .term_load_i   (stage_valid_q[ST_PRODUCT]),
-        .term_low_o    (term_low[l]),
-        .term_high_o   (term_high[l])
+        .term_sum_o    (term_sum[l]),
+        .term_carry_o  (term_carry[l])
     );
   end
 
-  // Eight-way sums, one per weight half
-  logic [HALF_SUM_W-1:0] low_sum;
-  logic [HALF_SUM_W-1:0] high_sum;
-  logic [HALF_SUM_W-1:0] low_sum_q;
-  logic [HALF_SUM_W-1:0] high_sum_q;
+  // Add tree, sixteen rows to two
+  row_pair_t [        3:0] tree_quarter;
+  row_pair_t [        1:0] tree_half;
+  row_pair_t               tree_out;
+  logic      [FLARE_W-1:0] phase_sum_q;
+  logic      [FLARE_W-1:0] phase_carry_q;
 
   always_comb begin
-    low_sum  = '0;
-    high_sum = '0;
-    for (int unsigned l = 0; l < LANES; l++) begin
-      low_sum  = low_sum + HALF_SUM_W'(term_low[l]);
-      high_sum = high_sum + HALF_SUM_W'(term_high[l]);
+    for (int unsigned q = 0; q < 4; q++) begin
+      tree_quarter[q] = compress4(
+        row_t'(term_sum[2*q]),
+        row_t'(term_carry[2*q]),
+        row_t'(term_sum[2*q+1]),
+        row_t'(term_carry[2*q+1])
+      );
     end
+    for (int unsigned h = 0; h < 2; h++) begin
+      tree_half[h] = compress4(tree_quarter[2*h][0], tree_quarter[2*h][1], tree_quarter[2*h+1][0],
+                               tree_quarter[2*h+1][1]);
+    end
+    tree_out = compress4(tree_half[0][0], tree_half[0][1], tree_half[1][0], tree_half[1][1]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_sum_q  <= '0;
-      high_sum_q <= '0;
-    end else if (stage_valid_q[ST_TERM]) begin
-      low_sum_q  <= low_sum;
-      high_sum_q <= high_sum;
-    end
-  end
-
-  // Partial sums and flare
-  // The partial sum is read, added and written back in this one stage, so a phase of the same head
-  // and echo in the next cycle already sees the new value and needs no forwarding.
-  logic   [ NUM_HEADS-1:0][ECHOES-1:0][FLARE_W-1:0] psum_q;
-  logic   [   FLARE_W-1:0]                          phase_sum;
-  logic   [   FLARE_W-1:0]                          psum_read;
-  logic   [   FLARE_W-1:0]                          flare_total;
-  logic   [   FLARE_W-1:0]                          flare_q;
-  logic   [  MARGIN_W-1:0]                          margin_q;
-  logic   [    TMIN_W-1:0]                          t_min_q;
-  logic   [    HEAD_W-1:0]                          sum_head;
-  logic   [ECHO_IDX_W-1:0]                          sum_echo;
-  phase_e                                           sum_phase;
+  // Partial-sum select
+  // We decode the head and echo here, a stage ahead of the partial-sum update, to keep the decode
+  // out of the read-modify-write loop.
+  logic   [ NUM_HEADS-1:0][ECHOES-1:0] psum_select;
+  logic   [ NUM_HEADS-1:0][ECHOES-1:0] psum_select_q;
+  logic                                psum_fresh_q;
+  logic   [    HEAD_W-1:0]             term_head;
+  logic   [ECHO_IDX_W-1:0]             term_echo;
+  phase_e                              term_phase;
 
   always_comb begin
-    sum_head   = stage_tag_q[ST_SUM].head;
-    sum_echo   = stage_tag_q[ST_SUM].echo_index;
-    sum_phase  = stage_tag_q[ST_SUM].phase;
-    flare_bank = bank_of(bank_i, sum_head, stage_tag_q[ST_SUM].parity);
-
-    phase_sum  = FLARE_W'(low_sum_q) + (FLARE_W'(high_sum_q) << WEIGHT_HALF_W);
-
-    psum_read  = '0;
+    term_head  = stage_tag_q[ST_TERM].head;
+    term_echo  = stage_tag_q[ST_TERM].echo_index;
+    term_phase = stage_tag_q[ST_TERM].phase;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       for (int unsigned e = 0; e < ECHOES; e++) begin
-        if (sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) psum_read = psum_q[h][e];
+        psum_select[h][e] = term_head == HEAD_W'(h) && term_echo == ECHO_IDX_W'(e);
       end
     end
-    if (KERNEL_RADIUS == 1 || sum_phase == PHASE_EARLY0) psum_read = '0;
-    flare_total = psum_read + phase_sum;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      psum_q   <= '0;
-      flare_q  <= '0;
-      margin_q <= '0;
-      t_min_q  <= '0;
+      phase_sum_q   <= '0;
+      phase_carry_q <= '0;
+      psum_select_q <= '0;
+      psum_fresh_q  <= 1'b0;
+    end else if (stage_valid_q[ST_TERM]) begin
+      phase_sum_q   <= FLARE_W'(tree_out[0]);
+      phase_carry_q <= FLARE_W'(tree_out[1]);
+      psum_select_q <= psum_select;
+      psum_fresh_q  <= KERNEL_RADIUS == 1 || term_phase == PHASE_EARLY0;
+    end
+  end
+
+  // Partial sums
+  // The partial sums stay in carry-save form, so the read-modify-write below is a 4:2 compressor
+  // with no carry chain. A phase of the same head and echo in the next cycle already sees the new
+  // value and needs no forwarding.
+  logic      [ NUM_HEADS-1:0][ECHOES-1:0][FLARE_W-1:0] psum_sum_q;
+  logic      [ NUM_HEADS-1:0][ECHOES-1:0][FLARE_W-1:0] psum_carry_q;
+  logic      [   FLARE_W-1:0]                          psum_read_sum;
+  logic      [   FLARE_W-1:0]                          psum_read_carry;
+  row_pair_t                                           accumulated;
+  logic      [   FLARE_W-1:0]                          flare_sum_q;
+  logic      [   FLARE_W-1:0]                          flare_carry_q;
+  logic      [  MARGIN_W-1:0]                          margin_q;
+  logic      [    HEAD_W-1:0]                          sum_head;
+  logic      [ECHO_IDX_W-1:0]                          sum_echo;
+  phase_e                                              sum_phase;
+
+  always_comb begin
+    sum_head        = stage_tag_q[ST_SUM].head;
+    sum_echo        = stage_tag_q[ST_SUM].echo_index;
+    sum_phase       = stage_tag_q[ST_SUM].phase;
+    flare_bank      = bank_of(bank_i, sum_head, stage_tag_q[ST_SUM].parity);
+
+    psum_read_sum   = '0;
+    psum_read_carry = '0;
+    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+      for (int unsigned e = 0; e < ECHOES; e++) begin
+        if (psum_select_q[h][e]) begin
+          psum_read_sum   = psum_read_sum | psum_sum_q[h][e];
+          psum_read_carry = psum_read_carry | psum_carry_q[h][e];
+        end
+      end
+    end
+    if (psum_fresh_q) begin
+      psum_read_sum   = '0;
+      psum_read_carry = '0;
+    end
+    accumulated = compress4(row_t'(psum_read_sum), row_t'(psum_read_carry), row_t'(phase_sum_q),
+                            row_t'(phase_carry_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psum_sum_q    <= '0;
+      psum_carry_q  <= '0;
+      flare_sum_q   <= '0;
+      flare_carry_q <= '0;
+      margin_q      <= '0;
     end else if (stage_valid_q[ST_SUM]) begin
       if (phase_scores(sum_phase)) begin
-        flare_q  <= flare_total;
-        margin_q <= flare_bank.margin;
-        t_min_q  <= flare_bank.t_min;
+        flare_sum_q   <= FLARE_W'(accumulated[0]);
+        flare_carry_q <= FLARE_W'(accumulated[1]);
+        margin_q      <= flare_bank.margin;
       end else if (KERNEL_RADIUS == 2) begin
         for (int unsigned h = 0; h < NUM_HEADS; h++) begin
           for (int unsigned e = 0; e < ECHOES; e++) begin
-            if (sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) begin
-              psum_q[h][e] <= flare_total;
+            if (psum_select_q[h][e]) begin
+              psum_sum_q[h][e]   <= FLARE_W'(accumulated[0]);
+              psum_carry_q[h][e] <= FLARE_W'(accumulated[1]);
             end
           end
         end
@@ -245,17 +315,104 @@ module bsu_scorer
     end
   end
 
+  // Margin product rows, and the low half of the flare
+  // Each margin bit takes both rows of the flare, so sixteen rows go through three levels of 4:2.
+  row_t      [    MARGIN_W-1:0][1:0] margin_rows;
+  row_pair_t [             3:0]      margin_quarter;
+  row_pair_t [             1:0]      margin_half;
+  row_pair_t                         margin_out;
+  row_t                              scale_sum_q;
+  row_t                              scale_carry_q;
+  logic      [   FLARE_LOW_W:0]      flare_low;
+  logic      [ FLARE_LOW_W-1:0]      flare_low_q;
+  logic                              flare_low_carry_q;
+  logic      [FLARE_HIGH_W-1:0]      flare_high_sum_q;
+  logic      [FLARE_HIGH_W-1:0]      flare_high_carry_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MARGIN_W; i++) begin
+      margin_rows[i][0] = margin_q[i] ? row_t'(flare_sum_q) << i : '0;
+      margin_rows[i][1] = margin_q[i] ? row_t'(flare_carry_q) << i : '0;
+    end
+    for (int unsigned q = 0; q < 4; q++) begin
+      margin_quarter[q] = compress4(margin_rows[2*q][0], margin_rows[2*q][1], margin_rows[2*q+1][0],
+                                    margin_rows[2*q+1][1]);
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      margin_half[h] = compress4(
+        margin_quarter[2*h][0],
+        margin_quarter[2*h][1],
+        margin_quarter[2*h+1][0],
+        margin_quarter[2*h+1][1]
+      );
+    end
+    margin_out =
+        compress4(margin_half[0][0], margin_half[0][1], margin_half[1][0], margin_half[1][1]);
+    flare_low = {1'b0, flare_sum_q[FLARE_LOW_W-1:0]} + {1'b0, flare_carry_q[FLARE_LOW_W-1:0]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_sum_q        <= '0;
+      scale_carry_q      <= '0;
+      flare_low_q        <= '0;
+      flare_low_carry_q  <= 1'b0;
+      flare_high_sum_q   <= '0;
+      flare_high_carry_q <= '0;
+    end else if (stage_valid_q[ST_ACCUMULATE]) begin
+      scale_sum_q        <= margin_out[0];
+      scale_carry_q      <= margin_out[1];
+      flare_low_q        <= flare_low[FLARE_LOW_W-1:0];
+      flare_low_carry_q  <= flare_low[FLARE_LOW_W];
+      flare_high_sum_q   <= flare_sum_q[FLARE_W-1:FLARE_LOW_W];
+      flare_high_carry_q <= flare_carry_q[FLARE_W-1:FLARE_LOW_W];
+    end
+  end
+
+  // Flare, and the low half of the margin product
+  logic [       FLARE_W-1:0] flare_q;
+  logic [   PRODUCT_LOW_W:0] product_low;
+  logic [ PRODUCT_LOW_W-1:0] product_low_q;
+  logic                      product_low_carry_q;
+  logic [PRODUCT_HIGH_W-1:0] product_high_sum_q;
+  logic [PRODUCT_HIGH_W-1:0] product_high_carry_q;
+
+  assign product_low = {1'b0, scale_sum_q[PRODUCT_LOW_W-1:0]}
+                       + {1'b0, scale_carry_q[PRODUCT_LOW_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flare_q              <= '0;
+      product_low_q        <= '0;
+      product_low_carry_q  <= 1'b0;
+      product_high_sum_q   <= '0;
+      product_high_carry_q <= '0;
+    end else if (stage_valid_q[ST_SCALE]) begin
+      flare_q[FLARE_LOW_W-1:0] <= flare_low_q;
+      flare_q[FLARE_W-1:FLARE_LOW_W] <= flare_high_sum_q + flare_high_carry_q
+                                        + FLARE_HIGH_W'(flare_low_carry_q);
+      product_low_q <= product_low[PRODUCT_LOW_W-1:0];
+      product_low_carry_q <= product_low[PRODUCT_LOW_W];
+      product_high_sum_q <= scale_sum_q[FM_W-1:PRODUCT_LOW_W];
+      product_high_carry_q <= scale_carry_q[FM_W-1:PRODUCT_LOW_W];
+    end
+  end
+
   // Margin product and floor
   logic [FM_W-1:0] product_q;
   logic            floor_ok_q;
+
+  assign floor_bank = bank_of(bank_i, stage_tag_q[ST_FLARE].head, stage_tag_q[ST_FLARE].parity);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_q  <= '0;
       floor_ok_q <= 1'b0;
     end else if (stage_valid_q[ST_FLARE]) begin
-      product_q  <= FM_W'(flare_q) * FM_W'(margin_q);
-      floor_ok_q <= flare_q >= {1'b0, t_min_q, 8'b0};
+      product_q[PRODUCT_LOW_W-1:0] <= product_low_q;
+      product_q[FM_W-1:PRODUCT_LOW_W] <= product_high_sum_q + product_high_carry_q
+                                         + PRODUCT_HIGH_W'(product_low_carry_q);
+      floor_ok_q <= flare_q >= {1'b0, floor_bank.t_min, 8'b0};
     end
   end
 

@@ -716,7 +716,7 @@ module tb_engine_scorer
       room_seen = eof_room;
       cycle++;
     end
-    repeat (12) begin
+    repeat (dut.STAGES + 4) begin
       @(negedge clk);
       check_outputs();
       issue     = '0;

@@ -73,10 +73,10 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
 | top-level scenes matching the model bit for bit, both simulators | every scene | 182 of 196 runs pass (98 scene runs x 2 simulators); the 14 failing runs are known issues below | `make test` |
-| latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 144 cycles | `python3 dv/measure.py` |
-| same, 2 heads x 4 echoes | at most 160 cycles | 147 cycles | `python3 dv/measure.py` |
-| same, 4 heads x 3 echoes | at most 160 cycles | 150 cycles | `python3 dv/measure.py` |
-| same, 4 heads x 4 echoes | at most 160 cycles | 155 cycles | `python3 dv/measure.py` |
+| latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
+| same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
+| same, 4 heads x 4 echoes | at most 160 cycles | 157 cycles | `python3 dv/measure.py` |
 | isolation at 5 % egress, 2 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
