@@ -81,8 +81,8 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.001 ns by the layout estimate; -1.848 ns with ideal clocks and no repair (known issue) | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 107,586 cells (19,973 registers), 3.61 mm2 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.364 ns by the layout estimate (8.05 ns reached); +1.917 ns with ideal clocks and no repair | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 119,290 cells (20,896 registers), 3.78 mm2 | `make synth` |
 | reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +2.038 / +5.122 ns | `make pnr` |
 | same: hold slack slow / fast | at least 0 | +0.393 / +0.149 ns | `make pnr` |
 | same: cells, cell area, utilization, wire length | none set | 120,618 cells after routing (96,565 synthesized), 1.75 mm2 plus 0.81 mm2 of macros, 39.3 %, 5.59 m | `make pnr` |
