@@ -358,13 +358,16 @@ module bsu_commit_back_check
     end
   end
 
-  // The lemmas task proves the parity group for every depth. The bank group
-  // did not converge that way, so the bounded task checks both groups.
+  // The lemmas tasks prove the parity group and the helpers for every depth.
+  // The bank group did not converge that way, not even with the other two
+  // assumed, so the bounded task checks all three.
 `ifdef COMMIT_BOUNDED
 `define COMMIT_LEMMA(x) assert (x)
+`define COMMIT_HELPER(x) assert (x)
 `define COMMIT_GOAL(x) assert (x)
 `else
 `define COMMIT_LEMMA(x) assert (x)
+`define COMMIT_HELPER(x) assert (x)
 `define COMMIT_GOAL(x)
 `endif
 
@@ -388,23 +391,38 @@ module bsu_commit_back_check
       // the front proof vouches for what W loaded
       if (reads_bank) `COMMIT_LEMMA(row_r_seen);
 
+      // Nothing of W before W is chosen, and the token queue holds nothing
+      // beyond its count
+      if (!chosen_q) begin
+        `COMMIT_HELPER(!pixels_q && !row_r_q && !sweeps_q && !parked_q && (mark_q == '0) &&
+                       !window_q && !token_due_q && !live_q && !work_q && !read_q &&
+                       !finished_q && (token_watched_q == '0));
+      end
+      for (int unsigned j = 0; j < TOKENS; j++) begin
+        if (32'(token_count_q) <= j) begin
+          `COMMIT_HELPER(!token_watched_q[j] && !token_work_q[j] && !token_parity_q[j]);
+        end
+      end
+      `COMMIT_HELPER(32'(token_count_q) <= TOKENS);
+      `COMMIT_HELPER(!(token_watched_q[0] && token_watched_q[1]));
+
       // Helpers of the bank group: the window holds no job or work between a
       // marker and the next column, and W's steps run on behind another
       // frame's marker up to W's own.
       if (after_marker_q) begin
-        `COMMIT_GOAL(!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
-                     (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
+        `COMMIT_HELPER(!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
+                       (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
       end
-      if (window_q) `COMMIT_GOAL(!after_marker_q);
+      if (window_q) `COMMIT_HELPER(!after_marker_q);
       for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
         if (occupied[i] && mark_q[i]) begin
           if (2'(i) == head_slot) begin
-            `COMMIT_GOAL(window_q || after_marker_q);
+            `COMMIT_HELPER(window_q || after_marker_q);
           end else begin
-            `COMMIT_GOAL(mark_q[2'(i-1)] || (u_former.step_q[2'(i-1)].kind != 2'd0));
+            `COMMIT_HELPER(mark_q[2'(i-1)] || (u_former.step_q[2'(i-1)].kind != 2'd0));
           end
         end
-        if (window_q && occupied[i] && (2'(i) == head_slot)) `COMMIT_GOAL(mark_q[i]);
+        if (window_q && occupied[i] && (2'(i) == head_slot)) `COMMIT_HELPER(mark_q[i]);
       end
 
       // No marker of another frame closes W's bank, and no token of another

@@ -161,4 +161,62 @@ module bsu_sched_early_check
     end
   end
 
+  // Turn lemmas for two heads, on the scheduler's own state. While head h waits,
+  // the other head owns the early turn, and h has waited at most the phases
+  // that head issued in this turn: 2 x ECHOES for each center it finished
+  // (weight less credit) and those of the center it is in. Without them PDR
+  // took minutes to find the wait bound.
+  if (NUM_HEADS == 2 && WEIGHT_HOLD) begin : g_turn
+    localparam int unsigned PHASES = 2 * ECHOES;
+    localparam int unsigned TURN_W = BOUND_W + WEIGHT_W + 4;
+
+    logic                                 owner;
+    logic       [ WEIGHT_W-1:0]           credit;
+    logic       [NUM_HEADS-1:0]           in_second;
+    echo_mask_t [NUM_HEADS-1:0]           in_done;
+    logic       [NUM_HEADS-1:0][TURN_W-1:0] turn_done;
+
+    assign owner     = u_env.u_scheduler.early_owner_q;
+    assign credit    = u_env.u_scheduler.early_credit_q;
+    assign in_second = u_env.u_scheduler.early_second_q;
+    assign in_done   = u_env.u_scheduler.early_done_q;
+
+    always_comb begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        turn_done[h] = TURN_W'(in_second[h]);
+        for (int unsigned e = 0; e < ECHOES; e++) begin
+          turn_done[h] += TURN_W'(in_done[h][e]) * TURN_W'(2);
+        end
+      end
+    end
+
+    always_comb begin
+      if (seen) begin
+        // Only the owner is inside a center, and then it has credit left
+        assert (credit <= sched_weight_i[owner]);
+        for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+          if (turn_done[h] != '0) assert ((owner == 1'(h)) && (credit != '0));
+
+          // The scheduler's progress on h's job is what the checker saw
+          assert (in_second[h] == (held[h] && (second[h] ^ hit[h])));
+          assert (in_done[h] ==
+                  (held[h] ? (done[h] | ((hit[h] && second[h]) ? issued_echo : '0)) : '0));
+          if (held[h]) begin
+            assert (((in_done[h] & ~early_mask[h]) == '0) && (in_done[h] != early_mask[h]));
+          end
+
+          // Wait so far
+          if (early_valid[h] && !hit[h]) begin
+            if (owner == 1'(h)) begin
+              assert (waited[h] == '0);
+            end else begin
+              assert (TURN_W'(waited[h]) + TURN_W'(credit) * TURN_W'(PHASES) <=
+                      TURN_W'(sched_weight_i[1-h]) * TURN_W'(PHASES) + turn_done[1-h]);
+            end
+          end
+        end
+      end
+    end
+  end
+
 endmodule

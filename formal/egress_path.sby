@@ -22,7 +22,9 @@ cover_reuse: depth 17
 
 [engines]
 prove: abc pdr
-bmc: smtbmc bitwuzla
+bmc_balance: abc bmc3
+bmc_free: smtbmc bitwuzla
+bmc_stream: smtbmc bitwuzla
 cover_h2: smtbmc yices
 cover_reuse: smtbmc bitwuzla
 

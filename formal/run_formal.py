@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -14,6 +15,23 @@ FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent
 # An undecided proof counts as failed, and so does one that runs out of time.
 WALL_LIMIT_S = 600
+# Tasks that took a minute or more in the last full run, slowest first. They
+# start ahead of the rest so that none of them starts last and sets the wall
+# time. A name missing here only changes the order.
+SLOW_TASKS = [
+    "egress_pages prove_h2",
+    "egress_path bmc_free",
+    "egress_path bmc_stream",
+    "commit_front prove_r2",
+    "commit_regs prove_h2",
+    "commit_back lemmas_r2",
+    "egress_arbiter prove_h3",
+    "commit_front prove_r1",
+    "commit_fifo prove",
+    "egress_pages bmc_data",
+    "egress_path cover_reuse",
+    "commit_back bmc_r1",
+]
 
 
 def sby_tasks(sby):
@@ -33,12 +51,22 @@ def run_task(sby, task, build):
     log = build / f"{sby.stem}_{task}.log"
     start = time.time()
     with open(log, "w") as handle:
+        process = subprocess.Popen(["sby", "-f", "-d", str(workdir), sby.name, task],
+                                   cwd=FORMAL_DIR, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            subprocess.run(["sby", "-f", "-d", str(workdir), sby.name, task], cwd=FORMAL_DIR,
-                           stdout=handle, stderr=subprocess.STDOUT, timeout=WALL_LIMIT_S)
+            process.wait(timeout=WALL_LIMIT_S)
             status_file = workdir / "status"
             status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
         except subprocess.TimeoutExpired:
+            # SIGTERM lets sby stop its solvers, which run in process groups of
+            # their own and would outlive a SIGKILL.
+            process.terminate()
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
             handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
             status = "TIMEOUT"
     return sby.stem, task, status, time.time() - start, log
@@ -57,6 +85,8 @@ def main():
     if args.only:
         files = [f for f in files if args.only in f.stem]
     jobs = [(sby, task) for sby in files for task in sby_tasks(sby)]
+    rank = {name: index for index, name in enumerate(SLOW_TASKS)}
+    jobs.sort(key=lambda job: rank.get(f"{job[0].stem} {job[1]}", len(rank)))
     if not jobs:
         print("no formal task found")
         print("0 passed, 1 failed")

@@ -585,7 +585,7 @@ def test_of(path):
     unit = UNIT_OF.get(Path(path).stem)
     if unit is None:
         raise SystemExit(f"no unit testbench is known for {path}")
-    return f"make -C dv/unit/{unit} test"
+    return f"make -C dv/unit/{unit} sim"
 
 
 # Drawing

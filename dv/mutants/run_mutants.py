@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 from contextlib import contextmanager
 import subprocess
@@ -16,7 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SKIP = shutil.ignore_patterns(".git", "build", "__pycache__", "*.pyc")
-EQUIV = ROOT / "dv" / "mutants" / "equiv"
+PROOF = re.compile(r"\bformal/(\w+)\.sby\b")
 FILE_LIST = "rtl/bsu_rtl.f"
 TOP = "bsu_top"
 ASSERTION = re.compile(r"assertion \w+ failed")
@@ -177,7 +178,29 @@ def baseline(command, work, timeout):
 
 def run_mutant(mutant, work, timeout):
     with scratch_tree(work) as tree:
-        return mutated_run(mutant, tree, work, timeout)
+        outcome = mutated_run(mutant, tree, work, timeout)
+        if outcome.verdict == "survived" and mutant.status.startswith("equivalent"):
+            outcome = proved_run(mutant, tree, work, timeout, outcome)
+        return outcome
+
+
+def proved_run(mutant, tree, work, timeout, survived):
+    """Run the proof that the row's status names, in the mutated copy."""
+    match = PROOF.search(mutant.status)
+    if match is None or not (tree / match.group(0)).is_file():
+        return Outcome("no proof", survived.seconds,
+                       "the status names no existing formal/*.sby file", survived.notes)
+    proof = match.group(0)
+    log = work / "proof.log"
+    command = "%s formal/run_formal.py --only %s --build-dir %s -j 1" % (
+        shlex.quote(sys.executable), match.group(1), shlex.quote(str(work / "proof")))
+    code, seconds = run_test(command, tree, log, timeout)
+    seconds += survived.seconds
+    if code is None:
+        return Outcome("proof time-out", seconds, proof, survived.notes)
+    if code != 0:
+        return Outcome("proof failed", seconds, first_failure(log, tree), survived.notes)
+    return Outcome("equivalent, proved by " + proof, seconds, notes=survived.notes)
 
 
 def mutated_run(mutant, tree, work, timeout):
@@ -202,12 +225,6 @@ def mutated_run(mutant, tree, work, timeout):
     if not good:
         return Outcome("build error", seconds, message.splitlines()[0], notes)
     return Outcome("killed", seconds, first_failure(log, tree), notes)
-
-
-def waived(mutant):
-    if mutant.status.startswith("equivalent"):
-        return (EQUIV / (mutant.ident + ".eqy")).is_file()
-    return mutant.status.startswith("waived")
 
 
 def main():
@@ -238,42 +255,51 @@ def main():
         parser.error("the build folder must be under build/ or outside the tree")
     build.mkdir(parents=True, exist_ok=True)
 
-    # Clean runs first
+    # Each test's clean run goes first, and its rows start as soon as it passed,
+    # so that a slow clean run holds up only its own rows.
     commands = sorted({m.test for m in mutants})
     clean = {}
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {
+        clean_runs = {
             pool.submit(baseline, command, build / ("baseline_%d" % n), args.timeout): command
             for n, command in enumerate(commands)
         }
-        for future in concurrent.futures.as_completed(futures):
-            command = futures[future]
+        mutant_runs = {}
+        for future in concurrent.futures.as_completed(clean_runs):
+            command = clean_runs[future]
             clean[command] = future.result()
+            for mutant in mutants:
+                if mutant.test != command:
+                    continue
+                if clean[command].verdict == "passed":
+                    run = pool.submit(run_mutant, mutant, build / mutant.ident, args.timeout)
+                    mutant_runs[run] = mutant
+                else:
+                    outcomes[mutant.ident] = Outcome("unrun", 0.0,
+                                                     "baseline " + clean[command].verdict)
+        for future in concurrent.futures.as_completed(mutant_runs):
+            outcomes[mutant_runs[future].ident] = future.result()
+
     for command in commands:
         outcome = clean[command]
         print("baseline %-8s %6.1f s  %s" % (outcome.verdict, outcome.seconds, command))
         if outcome.detail:
             print("  " + outcome.detail)
-    sys.stdout.flush()
-
-    # Mutants
-    runnable = [m for m in mutants if clean[m.test].verdict == "passed"]
-    outcomes = {m.ident: Outcome("unrun", 0.0, "baseline " + clean[m.test].verdict)
-                for m in mutants if m not in runnable}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_mutant, m, build / m.ident, args.timeout): m for m in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            outcomes[futures[future].ident] = future.result()
 
     passed = failed = 0
     for mutant in mutants:
         outcome = outcomes[mutant.ident]
         verdict = outcome.verdict
-        if verdict == "killed":
+        if verdict == "killed" and mutant.status.startswith("equivalent"):
+            # A test that tells the two apart contradicts the proof
+            ok = False
+            verdict = "killed, but equivalent"
+        elif verdict == "killed" or verdict.startswith("equivalent, proved"):
             ok = True
-        elif verdict == "survived" and waived(mutant):
+        elif verdict == "survived" and mutant.status.startswith("waived"):
             ok = True
-            verdict = "survived, " + mutant.status.split(":")[0]
+            verdict = "survived, waived"
         elif verdict == "survived" and mutant.status.startswith("known"):
             # Listed in dv/known_issues.txt until it gets a test or a proof
             ok = True

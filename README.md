@@ -87,8 +87,8 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: hold slack slow / fast | at least 0 | +0.393 / +0.149 ns | `make pnr` |
 | same: cells, cell area, utilization, wire length | none set | 120,618 cells after routing (96,565 synthesized), 1.75 mm2 plus 0.81 mm2 of macros, 39.3 %, 5.59 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
-| mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 survivor listed as a known issue; 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
-| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 50 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
+| mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
+| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 54 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 The layout figures were measured on the RTL before the latest egress and
 commit-check changes and before the reset gating of the handshake outputs;
