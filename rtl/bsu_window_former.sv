@@ -256,6 +256,7 @@ module bsu_window_former
   logic                        dda_spend;
   logic      [      DDA_W-1:0] dda_step;
   logic      [    DDA_LOW_W:0] dda_low_sum;
+  logic      [      DDA_W-1:0] dda_net;
   logic      [      DDA_W-1:0] dda_first;
   logic                        dda_ready;
 
@@ -466,9 +467,15 @@ module bsu_window_former
   // are paid too. A column is paid in the first cycle of its request, because
   // the grant depends on the pixel's own request; the next request cannot be
   // raised before the payment is in.
+  // The first pixel earns twice, so the sweeps run one pixel ahead and use the
+  // spare slots of row R-1. Paid only as it arrives, the last pixel's columns
+  // would take COLS_old / COLS_new slots after row R-1 ends, and a row R at
+  // full rate would pile up in the pixel FIFO behind them (16 pixels for a
+  // 16-column frame after a 512-column one).
   assign dda_start = flush_q && in_frame_q && stat_valid_q && stat_start_q;
   assign dda_spend = flush_req_q && !flush_req_seen_q && dda_on_q;
-  assign dda_first = DDA_W'(flush_cols_q) - DDA_W'(geom.cols);
+  assign dda_net = DDA_W'(flush_cols_q) - DDA_W'(geom.cols);
+  assign dda_first = DDA_W'({flush_cols_q, 1'b0}) - DDA_W'(geom.cols);
   assign dda_ready = dda_on_q && !split_negative(
       dda_high_q[DDA_HIGH_W-1], &dda_high_q, dda_carry_q
   );
@@ -504,7 +511,7 @@ module bsu_window_former
     end else if (dda_start) begin
       dda_on_q    <= 1'b1;
       dda_cost_q  <= -DDA_W'(geom.cols);
-      dda_net_q   <= dda_first;
+      dda_net_q   <= dda_net;
       dda_low_q   <= dda_first[DDA_LOW_W-1:0];
       dda_high_q  <= dda_first[DDA_W-1:DDA_LOW_W];
       dda_carry_q <= 1'b0;

@@ -137,7 +137,8 @@ module tb_former;
     int          tokens_seen;
 
     // Flush pacing probes: a slow last line followed by silence (1), by a fast
-    // next frame (2) or by a next frame of another width at a steady rate (3)
+    // next frame (2), by a next frame of another width at a steady rate (3) or
+    // by a much narrower frame at the narrow-frame rate limit (4)
     int          pace_mode       [FRAMES];
     int          last_line_first [FRAMES];
     int          last_line_last  [FRAMES];
@@ -150,6 +151,10 @@ module tb_former;
     int          sweep_last_col  [FRAMES];
     int          pace_checks;
     int          hold_index;
+    int          limit_first;
+    int          limit_last;
+    int          limit_stalls;
+    int          limit_fill;
 
     function automatic int unsigned rand_int(input int unsigned range);
       rng ^= rng << 13;
@@ -212,21 +217,27 @@ module tb_former;
         // lines of 6 and 7 come slowly, followed by silence and by a fast frame.
         // Frame 9 never gets a pixel. Frames 10 to 13 follow each other without
         // blanking at a steady rate, each narrower, wider and as wide as the
-        // one before.
-        if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 13)) fate = 0;
+        // one before. Frame 15 is 16 columns wide and follows frame 14, up to
+        // 512 columns wide, at once. Its first R rows come at the slowest rate
+        // the narrow-frame rule allows and row R right behind them at full rate.
+        if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 15)) fate = 0;
         if (f == 2) fate = 6;
         if (f == 9) fate = 9;
         if (f >= 10 && f <= 13) cols = (f == 11) ? 16 : 40;
+        if (f == 14) cols = (MAX_COLS < 512) ? int'(MAX_COLS) : 512;
+        if (f == 15) cols = 16;
         pace_next    = 0;
         pace_mode[f] = 0;
         if (f >= 10 && f <= 12) begin
           pace_mode[f] = 3;
+        end else if (f == 14) begin
+          pace_mode[f] = 4;
         end else if (f == 1 || f == 7) begin
           pace_mode[f] = 2;
         end else if (f == 6) begin
           pace_mode[f] = 1;
-        end else if (f > 5 && fate < 6 && f + 1 < FRAMES && rand_int(4) == 0) begin
-          pace_mode[f] = 1 + int'(rand_int(2));
+        end else if (f > 5 && (f < 13 || f > 15) && fate < 6 && f + 1 < FRAMES) begin
+          if (rand_int(4) == 0) pace_mode[f] = 1 + int'(rand_int(2));
         end
 
         // Frame whose first pixel never completed
@@ -314,7 +325,26 @@ module tb_former;
           entry.hdr.col         = COL_W'(c);
           entry.hdr.summary     = sums[r][c];
           entry.echoes          = echoes[r][c];
-          if (pace_mode[f] != 0 && r == rows - 1) begin
+          if (pace_mode[f] == 4) begin
+            gap = 2 * NUM_HEADS;
+            if (r == rows - 1 && c == 0) last_line_first[f] = entries.size();
+            if (r == rows - 1 && c == cols - 1) last_line_last[f] = entries.size();
+          end else if (pace_from == 4) begin
+            if (i == 0 || i == R * cols) begin
+              gap = 1;
+            end else if (i < R * cols) begin
+              gap = (NUM_HEADS * (2 * cols + int'(frame_geom[f-1].cols)) + cols - 1) / cols;
+              // Row R-1 may end too soon for the spare slots when R x COLS is small
+              if (gap < (NUM_HEADS * (R * cols - 1 + R * int'(frame_geom[f-1].cols)) + R * cols - 2) /
+                      (R * cols - 1))
+                gap = (NUM_HEADS * (R * cols - 1 + R * int'(frame_geom[f-1].cols)) + R * cols - 2) /
+                    (R * cols - 1);
+            end else begin
+              gap = 2 * NUM_HEADS;
+            end
+            if (i == 0) limit_first = entries.size();
+            limit_last = entries.size();
+          end else if (pace_mode[f] != 0 && r == rows - 1) begin
             gap = (pace_mode[f] == 3) ? STEADY_GAP : 40;
             if (c == 0) last_line_first[f] = entries.size();
             if (c == cols - 1) last_line_last[f] = entries.size();
@@ -481,6 +511,11 @@ module tb_former;
           fifo.pop_front();
           pop_time.push_back(cycle);
         end
+        if (next_entry >= limit_first && next_entry <= limit_last &&
+            cycle >= last_push + entry_gap[next_entry]) begin
+          if (fifo.size() >= FIFO_DEPTH) limit_stalls++;
+          if (fifo.size() > limit_fill) limit_fill = fifo.size();
+        end
         if (next_entry < entries.size() && fifo.size() < FIFO_DEPTH &&
             cycle >= last_push + entry_gap[next_entry]) begin
           fifo.push_back(entries[next_entry]);
@@ -517,9 +552,14 @@ module tb_former;
     logic done_parity[$];
     logic done_work[$];
 
+    // The scorer takes every job while frame 14 flushes, because the rate
+    // rule counts line-store slots only.
+    logic scorer_fast;
+    assign scorer_fast = (next_entry >= limit_first) && (next_entry <= limit_last);
+
     always @(negedge clk) begin
-      final_ready <= final_valid && (rand_int(4) != 0);
-      early_ready <= early_valid && !final_valid && (rand_int(3) != 0);
+      final_ready <= final_valid && (scorer_fast || rand_int(4) != 0);
+      early_ready <= early_valid && !final_valid && (scorer_fast || rand_int(3) != 0);
       eof_ready <= eof_valid && !final_valid && !early_valid && (rand_int(
           3
       ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index);
@@ -775,6 +815,14 @@ module tb_former;
       end
       $display("head %0d: %0d pacing checks", h, pace_checks);
 
+      // A narrower frame inside the rate rule never fills the pixel FIFO
+      $display("head %0d: %0d to 16 columns at the rate limit, pixel FIFO held %0d of %0d", h,
+               int'(frame_geom[14].cols), limit_fill, FIFO_DEPTH);
+      if (limit_stalls != 0 || limit_last <= limit_first) begin
+        $error("head %0d frame 15: pixel FIFO full for %0d cycles", h, limit_stalls);
+        errors++;
+      end
+
       // Hazards reached
       $display("head %0d: cycles writing behind a sweep %0d, abort waiting %0d", h, behind_sweep,
                abort_waits);
@@ -807,6 +855,10 @@ module tb_former;
       last_push = 0;
       pace_checks = 0;
       hold_index = 0;
+      limit_first = -1;
+      limit_last = -1;
+      limit_stalls = 0;
+      limit_fill = 0;
       behind_sweep = 0;
       abort_waits = 0;
       rewinds = 0;
