@@ -61,7 +61,10 @@ the speed at which the frame's last line arrived, so a quiet head does not dump
 two rows of records into the egress at once. Once the next frame streams, a
 small DDA takes over the pacing: each accepted pixel of the new frame's first R
 rows adds the old width, and each sweep column subtracts the new width, so the
-sweeps end as the new frame's row R-1 ends and need no divider. A write of the
+sweeps end as the new frame's row R-1 ends and need no divider. The first pixel
+adds the old width twice, so the sweeps run one pixel ahead. Without that lead
+the columns paid by the last pixel of row R-1 would still be swept when row R
+arrives, and a row R at full rate would pile up in the pixel FIFO. A write of the
 next frame's row k waits until sweep k has read that column, and such a waiting
 write gets its sweep column at once.
 

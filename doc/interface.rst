@@ -456,8 +456,9 @@ each sweep is paced to last as long as the frame's last line took to arrive, so
 a head's output rate stays near its input rate. Once the next frame streams,
 the sweeps keep step with its pixels instead. Each pixel of its first R rows
 allows ``COLS_prev / COLS`` sweep columns, where ``COLS_prev`` is the width of
-the frame being flushed, so the last sweep ends as the new frame's row R-1
-ends. A pixel that needs a column that is not swept yet gets that sweep at once.
+the frame being flushed, and the first pixel allows twice that, so the sweeps
+run one pixel ahead and the last sweep ends as the new frame's row R-1 ends. A
+pixel that needs a column that is not swept yet gets that sweep at once.
 
 A sweep column and a pixel of the new frame share the head's line-store slot,
 which comes once in ``NUM_HEADS`` cycles. A frame that starts less than R line
@@ -466,16 +467,31 @@ only when its first R rows arrive at
 
 ``P >= NUM_HEADS x (2 + COLS_prev / COLS)``
 
+and, when ``COLS_prev > COLS x (R x COLS - 1)``, at
+
+``P >= NUM_HEADS x (1 + R x COLS_prev / (R x COLS - 1))``
+
 Each pixel pays for the sweep columns that follow it. At one slot per pixel
 less, every slot would be taken, and the last sweep would end a whole pixel
 interval after row R-1 ends, while row R may already be arriving at
 ``2 x NUM_HEADS``. The spare slot per pixel lets the sweeps catch up before row
 R starts, so row R can come at any rate the general rule allows. For
 example, with two heads a 200-column frame right after a 512-column frame needs
-``P >= 9.12`` cycles in its first two rows. At the reference rate with four
+``P >= 9.12`` cycles in its first two rows. The second bound only matters for
+a very narrow frame at R = 1, where row R-1 has too few pixels to carry the
+spare slots. For example, a 16-column frame after a 512-column frame at R = 1
+needs ``P >= 70.3`` at two heads instead of 68. At the reference rate with four
 heads the rule holds for any width ratio up to 12. A frame that breaks the rule
 can overflow its pixel FIFO, which is counted as a head error like any other
 overflow. The rule only applies to a frame narrower than the one before it.
+
+The engine budget of the general rule counts the flushed centers as well. In
+the first R rows of such a frame each pixel also releases ``COLS_prev / COLS``
+centers of the previous frame, each with its own ``n x PHASES`` cycles. For
+example, a head with three echoes per pixel that goes from 512 to 16 columns
+needs ``33 x 9 = 297`` engine cycles per pixel in those rows, so a dense wide
+frame followed by a much narrower one needs blanking, or a pixel interval of
+hundreds of cycles, even when the line store keeps up.
 
 Latency
 -------
