@@ -51,6 +51,11 @@ SCENES = {
     "rate_row_r_early": partial(rate.build_rate_row_r, early=True),
     "rate_all_heads": rate.build_rate_all_heads,
     "rate_isolation": rate.build_rate_isolation,
+    "rate_narrower_spare": partial(rate.build_rate_narrower, spare=True),
+    "rate_blanked_spare": partial(rate.build_rate_blanked, spare=True),
+    "rate_equal_spare": partial(rate.build_rate_equal, spare=True),
+    "rate_all_heads_spare": partial(rate.build_rate_all_heads, spare=True),
+    "rate_isolation_spare": partial(rate.build_rate_isolation, spare=True),
     "disable_on_beat": coverage.build_disable_on_beat,
     "work_at_last_line": coverage.build_work_at_last_line,
     "slow_last_line": coverage.build_slow_last_line,
@@ -63,6 +68,11 @@ SCENES = {
     "ghost_drop": matrix.build_ghost_drop,
     "reset_matrix": matrix.build_reset_matrix,
 }
+
+SCENES.update({f"rate_row_r_spare_{part + 1}":
+               partial(rate.build_rate_row_r, spare=True, part=part,
+                       parts=rate.ROW_R_PARTS)
+               for part in range(rate.ROW_R_PARTS)})
 
 
 def build_scene(name, build, seed):

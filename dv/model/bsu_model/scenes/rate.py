@@ -26,17 +26,32 @@ ROW_R_WIDTHS = [(128, 50), (160, 20), (512, 16)]
 
 ISOLATION_ROWS = 16
 
+# One scene of every row R gap at the amended rule takes minutes to
+# generate, so it is cut into this many scenes
+ROW_R_PARTS = 8
 
-def rule_interval(build, previous_cols, cols):
+
+def rule_interval(build, previous_cols, cols, spare=False):
     """Smallest integer pixel interval at which a frame's first R rows keep
-    up with the previous frame's flush when no blanking comes between."""
+    up with the previous frame's flush when no blanking comes between.
+
+    With spare it is the amended rule, which leaves one line-store slot a
+    pixel free and binds only narrower frames. Without it we keep the first
+    form of the rule, for the scenes that sit at its edge.
+    """
     heads = build.num_heads
+    if not spare:
+        return max(fastest_interval(build),
+                   -(-heads * (previous_cols + cols) // cols))
+    if cols >= previous_cols:
+        return fastest_interval(build)
     return max(fastest_interval(build),
-               -(-heads * (previous_cols + cols) // cols))
+               -(-heads * (previous_cols + 2 * cols) // cols))
 
 
-def inside_rule(build, previous_cols, cols, interval, blank, line_time):
-    return (interval >= rule_interval(build, previous_cols, cols)
+def inside_rule(build, previous_cols, cols, interval, blank, line_time,
+                spare=False):
+    return (interval >= rule_interval(build, previous_cols, cols, spare)
             or blank >= build.radius * line_time)
 
 
@@ -73,12 +88,12 @@ def line_time_blank(build, step, lines):
     return math.ceil(lines * step.line_time())
 
 
-def check_chain(build, steps):
+def check_chain(build, steps, spare=False):
     for previous, step in zip(steps, steps[1:]):
         if min(step.first, step.rest) < fastest_interval(build):
             raise SceneError("a head runs faster than 2 x NUM_HEADS")
         if not inside_rule(build, previous.cols, step.cols, step.first,
-                           step.delay, previous.line_time()):
+                           step.delay, previous.line_time(), spare):
             raise SceneError(f"{previous.cols} to {step.cols} columns at "
                              f"{step.first} cycles a pixel after "
                              f"{step.delay} cycles is outside the rule")
@@ -133,7 +148,7 @@ def chain(scene, head, steps, configs, grid_of):
                              f"not at {planned}")
 
 
-def background(scene, head, index, running, grid_of):
+def background(scene, head, index, running, grid_of, spare=False):
     """Frames of a few shapes at the head's own rate until running() fails.
 
     A narrower frame that the rate cannot carry waits R line times.
@@ -154,7 +169,7 @@ def background(scene, head, index, running, grid_of):
             line_time = math.ceil(previous.cols * interval)
             blank = scene.rng.randint(0, BACKGROUND_BLANK)
             if not inside_rule(build, previous.cols, current.cols, interval,
-                               blank, line_time):
+                               blank, line_time, spare):
                 blank = build.radius * line_time
             stream.next_pixel = stream.last + 1 + blank
 
@@ -183,13 +198,14 @@ class Rate:
     """Scene builder for the head under test, with every other head
     streaming beside it."""
 
-    def __init__(self, name, build, seed, heads=None):
+    def __init__(self, name, build, seed, heads=None, spare=False):
         if heads is None:
             test, _ = heads_of(build, seed)
             heads = (test,) + tuple(head for head in range(build.num_heads)
                                     if head != test)
         self.build = build
         self.heads = heads
+        self.spare = spare
         self.scene = SceneBuilder(name, build, seed, heads=heads)
         self.rng = self.scene.rng
         self.steps = {}
@@ -199,7 +215,7 @@ class Rate:
         return sparse_frame(self.build, config, self.rng)
 
     def plan(self, head, steps):
-        check_chain(self.build, steps)
+        check_chain(self.build, steps, self.spare)
         self.configs[head] = [config_for((step.rows, step.cols), self.rng)
                               for step in steps]
         self.steps[head] = steps
@@ -232,7 +248,7 @@ class Rate:
                       for head, generator in chains.items()}
         for index, head in enumerate(others):
             generators[head] = background(scene, head, index, running,
-                                          self.grid)
+                                          self.grid, self.spare)
         interleave(scene, generators)
         return scene.finish()
 
@@ -241,26 +257,26 @@ def rows_for(build, rng):
     return rng.randint(build.min_rows, build.min_rows + 2)
 
 
-def build_rate_narrower(name, build, seed):
+def build_rate_narrower(name, build, seed, spare=False):
     """Narrower frames with no blanking at the smallest interval the rule
     allows, each back to the widest frame at 2 x NUM_HEADS."""
-    rate = Rate(name, build, seed)
+    rate = Rate(name, build, seed, spare=spare)
     fast = fastest_interval(build)
     widest = build.max_cols
     steps = [Step(widest, rows_for(build, rate.rng), fast, fast)]
     for cols in narrow_widths(build):
         steps.append(Step(cols, rows_for(build, rate.rng),
-                          rule_interval(build, widest, cols), fast))
+                          rule_interval(build, widest, cols, spare), fast))
         steps.append(Step(widest, rows_for(build, rate.rng), fast, fast))
     rate.plan(rate.heads[0], steps[:-1])
     return rate.finish()
 
 
-def build_rate_blanked(name, build, seed):
+def build_rate_blanked(name, build, seed, spare=False):
     """Narrower frames at 2 x NUM_HEADS that start exactly R old line times
     after the last line, and frames at the rule's interval that start half
     a line time before the flush would end."""
-    rate = Rate(name, build, seed)
+    rate = Rate(name, build, seed, spare=spare)
     fast = fastest_interval(build)
     widest = build.max_cols
     wide = Step(widest, rows_for(build, rate.rng), fast, fast)
@@ -270,7 +286,7 @@ def build_rate_blanked(name, build, seed):
                           delay=line_time_blank(build, wide, build.radius)))
         steps.append(wide)
         steps.append(Step(cols, rows_for(build, rate.rng),
-                          rule_interval(build, widest, cols), fast,
+                          rule_interval(build, widest, cols, spare), fast,
                           delay=line_time_blank(build, wide,
                                                 build.radius - 0.5)))
         steps.append(wide)
@@ -295,10 +311,10 @@ def build_rate_wider(name, build, seed):
     return rate.finish()
 
 
-def build_rate_equal(name, build, seed):
+def build_rate_equal(name, build, seed, spare=False):
     """Frames of one width with changing row counts and no blanking at
     2 x NUM_HEADS, which is the rule's edge for equal widths."""
-    rate = Rate(name, build, seed)
+    rate = Rate(name, build, seed, spare=spare)
     fast = fastest_interval(build)
     widest = build.max_cols
     narrow = narrow_widths(build)
@@ -307,41 +323,48 @@ def build_rate_equal(name, build, seed):
         for _ in range(3):
             steps.append(Step(cols, rows_for(build, rate.rng), fast, fast))
     steps.append(Step(MIN_COLS, rows_for(build, rate.rng),
-                      rule_interval(build, widest, MIN_COLS), fast))
+                      rule_interval(build, widest, MIN_COLS, spare), fast))
     for _ in range(2):
         steps.append(Step(MIN_COLS, rows_for(build, rate.rng), fast, fast))
     rate.plan(rate.heads[0], steps)
     return rate.finish()
 
 
-def row_r_gaps(build, previous_cols, cols, early=False):
+def row_r_gaps(build, previous_cols, cols, early=False, spare=False):
     """Row R placements around the end of the last sweep, or right after
     row R - 1.
 
     At the rule's interval the last pixel of row R - 1 pays for the final
     previous_cols / cols sweep columns, which take one line-store slot
-    each, so the sweep ends about that many slots after it.
+    each, so the sweep ends about that many slots after it. At the amended
+    rule's interval the sweep should end with row R - 1, and we place row R
+    at every cycle from the first after it to well past that point.
     """
     heads = build.num_heads
+    ratio = previous_cols / cols
+    if spare:
+        return list(range(1, math.ceil((ratio + 3) * heads) + 1))
     if early:
         return sorted({1, 2, heads})
-    ratio = previous_cols / cols
     low = max(1, math.floor((ratio - 1) * heads))
     high = math.ceil((ratio + 2) * heads)
     return list(range(low, high + 1))
 
 
-def build_rate_row_r(name, build, seed, early=False):
+def build_rate_row_r(name, build, seed, early=False, spare=False,
+                     part=0, parts=1):
     """Row R of a narrower frame placed at every cycle around the last
     flush sweep column, or right after row R - 1, after first rows at the
-    rule's interval."""
-    rate = Rate(name, build, seed)
+    rule's interval. Each part takes every parts-th gap.
+    """
+    rate = Rate(name, build, seed, spare=spare)
     fast = fastest_interval(build)
     steps = []
     for previous_cols, cols in ROW_R_WIDTHS:
         previous_cols = min(previous_cols, build.max_cols)
-        interval = rule_interval(build, previous_cols, cols)
-        for gap in row_r_gaps(build, previous_cols, cols, early):
+        interval = rule_interval(build, previous_cols, cols, spare)
+        gaps = row_r_gaps(build, previous_cols, cols, early, spare)
+        for gap in gaps[part::parts]:
             steps.append(Step(previous_cols, build.min_rows, fast, fast))
             steps.append(Step(cols, build.min_rows + 1, interval, fast,
                               gap=gap))
@@ -349,27 +372,28 @@ def build_rate_row_r(name, build, seed, early=False):
     return rate.finish()
 
 
-def build_rate_all_heads(name, build, seed):
+def build_rate_all_heads(name, build, seed, spare=False):
     """Every head changes width in the same cycle with no blanking.
 
     The heads first go from the widest frame to a narrower one each, at its
     own rule interval, then all follow one chain a cycle apart.
     """
     heads = tuple(range(build.num_heads))
-    rate = Rate(name, build, seed, heads=heads)
+    rate = Rate(name, build, seed, heads=heads, spare=spare)
     fast = fastest_interval(build)
     widest = build.max_cols
     narrow = narrow_widths(build) + [widest // 2]
     rows = build.min_rows + 1
     shared = []
     for cols in narrow[:3]:
-        shared.append(Step(cols, rows, rule_interval(build, widest, cols),
-                           fast))
+        shared.append(Step(cols, rows,
+                           rule_interval(build, widest, cols, spare), fast))
         shared.append(Step(widest, rows, fast, fast))
     for head in heads:
         cols = narrow[head]
         rate.plan(head, [Step(widest, rows, fast, fast),
-                         Step(cols, rows, rule_interval(build, widest, cols),
+                         Step(cols, rows,
+                              rule_interval(build, widest, cols, spare),
                               fast),
                          Step(widest, rows, fast, fast),
                          Step(widest, rows, fast, fast)] + shared)
@@ -398,7 +422,21 @@ def build_rate_all_heads(name, build, seed):
     return scene.finish()
 
 
-def build_rate_isolation(name, build, seed):
+def isolation_spare_steps(build):
+    """The narrowest frame slows its first R rows to the amended rule
+    where the reference rate is too fast for it."""
+    widest = build.max_cols
+    narrowest = narrow_widths(build)[2]
+    first = max(REFERENCE_INTERVAL,
+                rule_interval(build, widest, narrowest, spare=True))
+    return [Step(widest, build.min_rows, REFERENCE_INTERVAL,
+                 REFERENCE_INTERVAL),
+            Step(narrowest, ISOLATION_ROWS, first, REFERENCE_INTERVAL),
+            Step(widest, ISOLATION_ROWS, REFERENCE_INTERVAL,
+                 REFERENCE_INTERVAL, sent=build.radius)]
+
+
+def build_rate_isolation(name, build, seed, spare=False):
     """Head 0 overruns a throttled egress while head 1 must lose nothing,
     and both change width between frames.
 
@@ -406,7 +444,9 @@ def build_rate_isolation(name, build, seed):
     shares, head 0 with three echoes per pixel and head 1 with one. The
     egress takes a record on 5 % of cycles. Each head goes from the widest
     frame to one 2.56 times narrower and back, with no blanking, and the
-    last frame stops after R rows so that its flush meets new input.
+    last frame stops after R rows so that its flush meets new input. With
+    spare, a short widest frame and a 32 times narrower one come before
+    that last frame.
     """
     if build.num_heads < 2 or build.echoes < 3:
         raise SceneError("this scene needs NUM_HEADS of 2 and ECHOES of 3 "
@@ -425,7 +465,9 @@ def build_rate_isolation(name, build, seed):
                   REFERENCE_INTERVAL),
              Step(widest, ISOLATION_ROWS, REFERENCE_INTERVAL,
                   REFERENCE_INTERVAL, sent=build.radius)]
-    check_chain(build, steps)
+    if spare:
+        steps[2:] = isolation_spare_steps(build)
+    check_chain(build, steps, spare)
     configs = [scene_config(step.rows, step.cols) for step in steps]
 
     share = build.pool_pages // build.num_heads
