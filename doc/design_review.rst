@@ -158,10 +158,17 @@ Second review
        its row R waits for both flush sweeps over the old width at one
        line-store slot in NUM_HEADS cycles.
      - frame lost
-     - Open. Either the flush must keep pace with the next frame's rows or the
-       specification must ask for blanking after a wider frame.
-     - Scenes ``b2b_narrower``, ``b2b_narrower_slow``, ``flush_narrow`` and
-       ``random_multihead_wide``, all listed in ``dv/known_issues.txt``.
+     - The specification gives a rate rule for such a frame, for its
+       line-store slots and for the engine cycles of the flushed centers.
+       Outside the rule an overflow is a counted head error, as the
+       requirements allow. The first rule, ``P >= NUM_HEADS x (1 +
+       COLS_prev / COLS)``, left no spare slot, and the ``rate_*`` scenes
+       showed row R overflowing at its edge, so the rule now asks for
+       ``2 +`` and a second bound for very narrow frames at R = 1.
+     - Scenes ``rate_*_spare`` inside the rule. ``b2b_narrower``,
+       ``flush_narrow``, ``random_multihead_wide`` and some first ``rate_*``
+       scenes break it and are listed in ``dv/known_issues.txt``, together
+       with ``rate_row_r_spare_1`` at two heads, which fails inside the rule.
    * - SR-6
      - The egress frame counters took the admission verdict in the same cycle
        (38 gate levels), and the six-entry staging FIFO read through an index
@@ -200,3 +207,13 @@ Second review
        once.
      - Scenes ``isolation``, ``reconfig``, ``b2b_wider`` and ``b2b_equal``,
        former unit frames 10 to 13 and ``cov_flush_dda``.
+   * - SR-10
+     - The flush DDA paid a pixel's sweep columns only after that pixel
+       arrived, so the columns of the last pixel of row R-1 were still being
+       swept when row R came, and a 16-column frame after a 512-column one
+       overflowed at row 2 even inside the rate rule.
+     - frame lost
+     - The new frame's first pixel earns the old width twice, so the sweeps
+       run one pixel ahead.
+     - Scenes ``rate_row_r_spare_*`` at R = 2 and former unit frame 15
+       (build ``r2_e2_h4``).
