@@ -40,7 +40,10 @@ FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
 lint-format:
 	@set -e; for f in $(FORMAT_FILES); do verible-verilog-format --verify $$f > /dev/null; done
 
-test: test-model test-unit test-top test-header
+# The model tests run on one core, so they share the unit tests' time
+test:
+	$(MAKE) -j2 test-model test-unit
+	$(MAKE) test-top test-header
 
 test-model:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
