@@ -19,10 +19,12 @@ SUMMARY_LINES = {
                          rf"hold_ws ({NUMBER}) hold_tns ({NUMBER})$"),
     "routing": re.compile(r"(signal_nets|unrouted_nets) ([0-9]+)$"),
     "design": re.compile(rf"(die_um) ({NUMBER}) ({NUMBER})$|"
-                         rf"(cells|macros|cell_area_um2|macro_area_um2|utilization_pct) ({NUMBER})$"),
+                         rf"(cells|macros|cell_area_um2|macro_area_um2|core_area_um2|utilization_pct) ({NUMBER})$"),
     "paths": re.compile(rf"path (\S+) (setup|hold) slack ({NUMBER}) depth ([0-9]+) from (\S+) to (\S+)$"),
 }
 REQUIRED_SECTIONS = ("timing", "routing", "design", "paths")
+DESIGN_KEYS = ("die_um", "cells", "macros", "cell_area_um2", "macro_area_um2", "core_area_um2",
+               "utilization_pct")
 
 # Lines that the router's DRC report may hold
 DRC_LINES = (re.compile(r"violation type: .+"), re.compile(r"srcs: .*"),
@@ -251,6 +253,10 @@ def main():
         print(f"wire length {route['detailedroute__route__wirelength']} um")
 
     # Design
+    design = {row[0]: row[1:] for row in summary.get("design", [])}
+    for key in DESIGN_KEYS:
+        if key not in design:
+            problems.add("design", f"no {key}")
     for row in summary.get("design", []):
         print(" ".join(row))
 

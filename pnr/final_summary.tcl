@@ -86,6 +86,7 @@ puts $summary "cells $cells"
 puts $summary "macros $macros"
 puts $summary [format "cell_area_um2 %.0f" $std_area]
 puts $summary [format "macro_area_um2 %.0f" $macro_area]
+puts $summary [format "core_area_um2 %.0f" $core_area]
 puts $summary [format "utilization_pct %.1f" \
   [expr {100.0 * $std_area / ($core_area - $macro_area)}]]
 puts $summary "end"
