@@ -45,8 +45,17 @@ test:
 	$(MAKE) -j2 test-model test-unit
 	$(MAKE) test-top test-header
 
+# The scene tests take minutes each, so pytest runs in MODEL_SHARDS processes
+MODEL_SHARDS ?= 4
+
 test-model:
-	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
+	@mkdir -p $(BUILD); status=0; for i in $$(seq 0 $$(($(MODEL_SHARDS) - 1))); do \
+	  BSU_SHARD=$$i/$(MODEL_SHARDS) PYTHONPATH=dv/model $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests \
+	    > $(BUILD)/model_shard_$$i.log 2>&1 & \
+	done; \
+	for i in $$(seq 0 $$(($(MODEL_SHARDS) - 1))); do wait -n || status=1; done; \
+	for i in $$(seq 0 $$(($(MODEL_SHARDS) - 1))); do echo "model shard $$i: $$(tail -n 1 $(BUILD)/model_shard_$$i.log)"; done; \
+	[ $$status -eq 0 ] || { cat $(BUILD)/model_shard_*.log; exit 1; }
 
 test-unit:
 	$(PYTHON) dv/unit/run_units.py --build-dir $(BUILD)/unit
