@@ -475,15 +475,18 @@ Each pixel pays for the sweep columns that follow it. At one slot per pixel
 less, every slot would be taken, and the last sweep would end a whole pixel
 interval after row R-1 ends, while row R may already be arriving at
 ``2 x NUM_HEADS``. The spare slot per pixel lets the sweeps catch up before row
-R starts, so row R can come at any rate the general rule allows. For
-example, with two heads a 200-column frame right after a 512-column frame needs
-``P >= 9.12`` cycles in its first two rows. The second bound only matters for
-a very narrow frame at R = 1, where row R-1 has too few pixels to carry the
-spare slots. For example, a 16-column frame after a 512-column frame at R = 1
-needs ``P >= 70.3`` at two heads instead of 68. At the reference rate with four
-heads the rule holds for any width ratio up to 12. A frame that breaks the rule
-can overflow its pixel FIFO, which is counted as a head error like any other
-overflow. The rule only applies to a frame narrower than the one before it.
+R starts, so row R can come at any rate the general rule allows. For example,
+with two heads a 200-column frame right after a 512-column frame needs
+``P >= 9.12`` cycles in its first two rows.
+
+The second bound applies when ``COLS_prev / COLS`` exceeds ``R x COLS - 1``,
+where row R-1 has too few pixels to carry the spare slots. That is always so
+for a very narrow frame at R = 1, and also for a 16-column frame after a
+512-column frame at R = 2, which needs ``P >= 69`` at two heads instead of 68.
+At the reference rate with four heads the rule holds for any width ratio up to
+12. A frame that breaks the rule can overflow its pixel FIFO, which is counted
+as a head error like any other overflow. The rule only applies to a frame
+narrower than the one before it.
 
 The engine budget of the general rule counts the flushed centers as well. In
 the first R rows of such a frame each pixel also releases ``COLS_prev / COLS``

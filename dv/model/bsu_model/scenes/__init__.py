@@ -73,6 +73,8 @@ SCENES.update({f"rate_row_r_spare_{part + 1}":
                partial(rate.build_rate_row_r, spare=True, part=part,
                        parts=rate.ROW_R_PARTS)
                for part in range(rate.ROW_R_PARTS)})
+SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
+                                    parts=rate.ROW_R_PARTS)
 
 
 def build_scene(name, build, seed):

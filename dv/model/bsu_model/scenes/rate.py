@@ -37,7 +37,9 @@ def rule_interval(build, previous_cols, cols, spare=False):
 
     With spare it is the amended rule, which leaves one line-store slot a
     pixel free and binds only narrower frames. Without it we keep the first
-    form of the rule, for the scenes that sit at its edge.
+    form of the rule, for the scenes that sit at its edge. With spare set to
+    "full" the rule also takes its second bound, which binds where row R - 1
+    has too few pixels to carry the spare slots.
     """
     heads = build.num_heads
     if not spare:
@@ -45,8 +47,12 @@ def rule_interval(build, previous_cols, cols, spare=False):
                    -(-heads * (previous_cols + cols) // cols))
     if cols >= previous_cols:
         return fastest_interval(build)
-    return max(fastest_interval(build),
-               -(-heads * (previous_cols + 2 * cols) // cols))
+    interval = -(-heads * (previous_cols + 2 * cols) // cols)
+    row_pixels = build.radius * cols - 1
+    if spare == "full" and previous_cols > cols * row_pixels:
+        interval = max(interval, -(-heads * (row_pixels + build.radius * previous_cols)
+                                   // row_pixels))
+    return max(fastest_interval(build), interval)
 
 
 def inside_rule(build, previous_cols, cols, interval, blank, line_time,
