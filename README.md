@@ -53,11 +53,13 @@ the formatter's check of the RTL and the testbench), `make test`
 (reference-model tests, unit testbenches, the top-level scenes in the
 four-state simulator and in Verilator, and the register-header test through
 DPI), `make elab` (the synthesis tool reads the whole design and refuses
-latches, loops and undriven or multiply driven nets), `make formal`
-(SymbiYosys proofs, see `formal/README.rst`) and `make mutants` (the
-deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the
-RTL and run against its unit test). The Verilator runs of `make test` also
-count lines, branches and cover points, which `dv/coverage.py` reads.
+latches, loops and undriven or multiply driven nets), `make coverage` (line,
+branch and cover-point counts of every Verilator run of `make test`, merged by
+`dv/coverage.py` and checked against 90 % per file and in total and against
+the cover points of `doc/test_plan.rst`), `make formal` (SymbiYosys proofs,
+see `formal/README.rst`) and `make mutants` (the deliberate test bugs of
+`dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against
+its unit test).
 
 Outside CI, `make quality` measures the masking quality on the RTL's output,
 `make synth` synthesizes and times the default build, `make pnr` lays out a
@@ -72,7 +74,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 182 of 196 runs pass (98 scene runs x 2 simulators); the 14 failing runs are known issues below | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 294 of 336 runs pass (168 scene runs x 2 simulators); the 42 failing runs are the 21 listed known issues, 20 of them scenes that break the rate rule for narrower frames | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -83,33 +85,52 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.364 ns by the layout estimate (8.05 ns reached); +1.917 ns with ideal clocks and no repair | `make synth` |
 | cells of the default build, with 7 SRAM macros | none set | 119,290 cells (20,896 registers), 3.78 mm2 | `make synth` |
-| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +2.038 / +5.122 ns | `make pnr` |
-| same: hold slack slow / fast | at least 0 | +0.393 / +0.149 ns | `make pnr` |
-| same: cells, cell area, utilization, wire length | none set | 120,618 cells after routing (96,565 synthesized), 1.75 mm2 plus 0.81 mm2 of macros, 39.3 %, 5.59 m | `make pnr` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +2.347 / +5.255 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.366 / +0.161 ns | `make pnr` |
+| same: cells, area, utilization, wire length | none set | 131,683 cells after routing (106,726 synthesized), 1.90 mm2 of cells plus 0.81 mm2 of macros in a 5.54 mm2 core, 40.2 % outside the macros, 5.61 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
+| same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 100.0 % of lines (1,990) and 99.9 % of branches (834 of 835) in total; every file 100 % of lines and at least 99.2 % of branches (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 54 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
-The layout figures were measured on the RTL before the latest egress and
-commit-check changes and before the reset gating of the handshake outputs;
-`make pnr` has not been rerun since.
+The layout and sign-off figures were measured on the RTL as landed with this
+README. The masking-quality figures were measured before this landing's
+scorer and window-former changes and were not measured again; those changes
+keep every record bit-identical to the model in `make test`.
+
+## Release 1.0
+
+This is release 1.0 of the block. It holds every feature listed above, as the
+specification in `doc/interface.rst` describes it, and the results in the
+table were measured on it. `make -k ci` passed on a clean clone with an empty
+home folder (lint, test, elab, coverage, formal and mutants); its wall time on
+this eight-core machine was 36 minutes while other jobs shared the machine,
+with the model tests taking 15 of them before they were split into four
+processes. `make pnr` and `make signoff` passed on the reduced build. No known
+issue corrupts a record or hangs the block; each one below either loses a frame
+that is counted as a head error, or is a limit that the specification states.
 
 ## Known issues
 
 `dv/known_issues.txt` lists every known failing test, missed target and
-feature not yet built, one line each with its reason. The main ones:
+weakness, one line each with its reason. The main ones:
 
 - A frame much narrower than the one before it needs blanking or a slower
   pixel rate in its first R rows (the rate rule in `doc/interface.rst`),
   because its rows share the head's line-store slot with the flush sweeps of
-  the old width. Scenes that break the rule overflow the pixel FIFO, a counted
-  head error, and stay listed because they expect no overflow.
+  the old width, and the engine scores the flushed centers too. Scenes that
+  break the rule overflow the pixel FIFO, a counted head error, and stay
+  listed because they expect no overflow. The rule counts line-store slots
+  only, so a frame at its exact edge keeps little margin when the engine
+  back-pressures the window former.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
-- The coverage target (90 % of lines and branches per unit, every cover point)
-  is not checked in CI yet.
-- The equivalence check of the routed netlist gave no answer on the current
-  RTL (it passed on an earlier state).
-- CI now takes well over the 30-minute aim on eight cores, because every
-  Verilator build counts coverage and the formal list has grown to 50 tasks;
-  its wall time was not measured to the end for this landing.
+- The proof that a frame's bank holds until its token leaves the scorer is
+  bounded to 16 cycles; simulation checks it in every run.
+- CI takes longer than the 30-minute aim on eight cores.
+- The equivalence check of the routed netlist proves a correct netlist equal in
+  minutes, but a netlist with one gate changed ended without an answer after
+  30 minutes rather than with a counterexample; `make signoff` fails on it
+  either way.
