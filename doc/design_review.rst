@@ -165,10 +165,11 @@ Second review
        COLS_prev / COLS)``, left no spare slot, and the ``rate_*`` scenes
        showed row R overflowing at its edge, so the rule now asks for
        ``2 +`` and a second bound for very narrow frames at R = 1.
-     - Scenes ``rate_*_spare`` inside the rule. ``b2b_narrower``,
+     - Scenes ``rate_*_spare`` and ``rate_row_r_full`` inside the rule.
+       ``b2b_narrower``,
        ``flush_narrow``, ``random_multihead_wide`` and some first ``rate_*``
-       scenes break it and are listed in ``dv/known_issues.txt``, together
-       with ``rate_row_r_spare_1`` at two heads, which fails inside the rule.
+       scenes break it and are listed in ``dv/known_issues.txt``, and so do
+       ``rate_row_r_spare_*`` where the second bound binds.
    * - SR-6
      - The egress frame counters took the admission verdict in the same cycle
        (38 gate levels), and the six-entry staging FIFO read through an index
