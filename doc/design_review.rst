@@ -164,7 +164,7 @@ Second review
        requirements allow. The first rule, ``P >= NUM_HEADS x (1 +
        COLS_prev / COLS)``, left no spare slot, and the ``rate_*`` scenes
        showed row R overflowing at its edge, so the rule now asks for
-       ``2 +`` and a second bound for very narrow frames at R = 1.
+       ``2 +`` and a second bound for frames so narrow that row R-1 cannot carry the spare slots.
      - Scenes ``rate_*_spare`` and ``rate_row_r_full`` inside the rule.
        ``b2b_narrower``,
        ``flush_narrow``, ``random_multihead_wide`` and some first ``rate_*``

@@ -95,6 +95,46 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 54 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
+Coverage per RTL file, from the same `make coverage` run (147 top-level and
+14 unit runs):
+
+| File | Lines | Branches |
+|---|---|---|
+| `bsu_window_former.sv` | 100 % (308) | 99.2 % (124 of 125) |
+| `bsu_scorer.sv` | 100 % (339) | 100 % (96) |
+| `bsu_scorer_lane.sv` | 100 % (73) | 100 % (21) |
+| `bsu_scheduler.sv` | 100 % (169) | 100 % (84) |
+| `bsu_egress_admit.sv` | 100 % (176) | 100 % (93) |
+| `bsu_egress_pages.sv` | 100 % (191) | 100 % (88) |
+| `bsu_egress_arbiter.sv` | 100 % (78) | 100 % (42) |
+| `bsu_egress.sv` | 100 % (30) | 100 % (8) |
+| `bsu_regfile_head.sv` | 100 % (149) | 100 % (64) |
+| `bsu_regfile.sv` | 100 % (59) | 100 % (19) |
+| `bsu_ingress.sv` | 100 % (88) | 100 % (40) |
+| `bsu_classifier.sv` | 100 % (67) | 100 % (34) |
+| `bsu_window_regs.sv` | 100 % (75) | 100 % (34) |
+| `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
+| `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
+| `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
+| total | 100 % (1,990) | 99.9 % (834 of 835) |
+
+Proofs of `make formal`, with their reach (details and sizes in
+`formal/README.rst`):
+
+| Property | Method | Reach |
+|---|---|---|
+| scheduler: final and early wait bounds, no idle cycle, token order | PDR | unbounded, 2 and 3 heads |
+| scorer: head numbers of the issue word and every stage in range | PDR | unbounded, 1 to 4 heads |
+| egress: admission balance, queue room, write order, last marking | PDR | unbounded at the shipped size |
+| egress: buffer balance | PDR; BMC | unbounded at the shipped size; 20 cycles inside the whole egress |
+| egress: output balance, last bit, whole pixels, raster order at the arbiter | PDR | unbounded |
+| egress: record integrity and order through the SRAM and page links | BMC | 16 cycles at 4 pages of 2 records, every page reused twice |
+| egress: raster order, whole pixels and last bit on the whole egress | BMC | 11 cycles at the formal size |
+| egress: no run out of pages | BMC | 17 cycles at the formal size |
+| line store: no write outside the head's partition | PDR | unbounded, 2 and 3 heads |
+| commit: register file, classifier and FIFO keep every pixel on its own configuration | k-induction; PDR | unbounded |
+| commit: a frame's bank holds until its token leaves the scorer | BMC | 16 cycles (known issue) |
+
 The layout and sign-off figures were measured on the RTL as landed with this
 README. The masking-quality figures were measured before this landing's
 scorer and window-former changes and were not measured again; those changes
