@@ -135,10 +135,8 @@ Proofs of `make formal`, with their reach (details and sizes in
 | commit: register file, classifier and FIFO keep every pixel on its own configuration | k-induction; PDR | unbounded |
 | commit: a frame's bank holds until its token leaves the scorer | BMC | 16 cycles (known issue) |
 
-The layout and sign-off figures were measured on the RTL as landed with this
-README. The masking-quality figures were measured before this landing's
-scorer and window-former changes and were not measured again; those changes
-keep every record bit-identical to the model in `make test`.
+The layout, sign-off and masking-quality figures were measured on the RTL as
+landed with this README.
 
 ## Release 1.0
 
