@@ -74,7 +74,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 294 of 336 runs pass (168 scene runs x 2 simulators); the 42 failing runs are the 21 listed known issues, 20 of them scenes that break the rate rule for narrower frames | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 300 of 342 runs pass (171 scene runs x 2 simulators); the 42 failing runs are the 21 listed known issues, 20 of them scenes that break the rate rule for narrower frames | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -95,7 +95,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 54 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
-Coverage per RTL file, from the same `make coverage` run (147 top-level and
+Coverage per RTL file, from the same `make coverage` run (150 top-level and
 14 unit runs):
 
 | File | Lines | Branches |
@@ -144,9 +144,7 @@ This is release 1.0 of the block. It holds every feature listed above, as the
 specification in `doc/interface.rst` describes it, and the results in the
 table were measured on it. `make -k ci` passed on a clean clone with an empty
 home folder (lint, test, elab, coverage, formal and mutants); its wall time on
-this eight-core machine was 36 minutes while other jobs shared the machine,
-with the model tests taking 15 of them before they were split into four
-processes. `make pnr` and `make signoff` passed on the reduced build. No known
+this eight-core machine was 26 minutes. `make pnr` and `make signoff` passed on the reduced build. No known
 issue corrupts a record or hangs the block; each one below either loses a frame
 that is counted as a head error, or is a limit that the specification states.
 
@@ -167,7 +165,6 @@ weakness, one line each with its reason. The main ones:
   because a center must wait R pixel intervals for its window.
 - The proof that a frame's bank holds until its token leaves the scorer is
   bounded to 16 cycles; simulation checks it in every run.
-- CI takes longer than the 30-minute aim on eight cores.
 - The equivalence check of the routed netlist proves a correct netlist equal in
   minutes, but a netlist with one gate changed ended without an answer after
   30 minutes rather than with a counterexample; `make signoff` fails on it
