@@ -141,12 +141,13 @@ landed with this README.
 ## Release 1.0
 
 This is release 1.0 of the block. It holds every feature listed above, as the
-specification in `doc/interface.rst` describes it, and the results in the
-table were measured on it. `make -k ci` passed on a clean clone with an empty
-home folder (lint, test, elab, coverage, formal and mutants); its wall time on
-this eight-core machine was 26 minutes. `make pnr` and `make signoff` passed on the reduced build. No known
-issue corrupts a record or hangs the block; each one below either loses a frame
-that is counted as a head error, or is a limit that the specification states.
+specification in `doc/interface.rst` describes it, and the results in the table
+were measured on it. `make -k ci` passed on a clean clone with an empty home
+folder (lint, test, elab, coverage, formal and mutants); its wall time on this
+eight-core machine was 26 minutes. `make pnr` and `make signoff` passed on the
+reduced build. No known issue corrupts a record or hangs the block. The failing
+scenes below lose a frame that is counted as a head error, outside a limit that
+the specification states.
 
 ## Known issues
 
