@@ -52,7 +52,7 @@ Top-level scenes
      - in the suite
    * - isolation: egress at 5 %, head 0 three echoes, head 1 one (SR-1)
      - head 1 loses nothing, head 0 losses equal its counters (``isolation``)
-     - in the suite; fails at four heads, listed as a known issue
+     - in the suite
    * - R = 1, four heads, mixed echo counts, egress free and throttled (DR-7)
      - one record per cycle into the egress (``r1_mixed``, ``r1_mixed_half``)
      - in the suite
@@ -84,7 +84,17 @@ Top-level scenes
    * - frames of another width without blanking at ``P = 2 x NUM_HEADS``
      - flush sweeps meet the next frame (``b2b_narrower``, ``b2b_wider``,
        ``b2b_equal``, ``b2b_narrower_slow``)
-     - in the suite; the narrower cases fail, listed as known issues
+     - in the suite; the narrower cases break the rate rule for narrower
+       frames and fail, listed as known issues
+   * - narrower, wider and equal frames without blanking at the rate rule's
+       smallest interval, with R old line times of blanking, row R around
+       the last sweep column, every head changing width at once, and the
+       isolation case across a width change; the plain scenes run at
+       ``NUM_HEADS x (1 + COLS_prev / COLS)``, one slot per pixel less than
+       the rule, and the ``_spare`` variants at the rule itself
+     - the flush pacing inside the rate rule and at its edges (``rate_*``)
+     - in the suite; the runs that fall outside the rule, its second bound or
+       the engine budget fail, listed as known issues
    * - reconfiguration, truncation in rows 0 to 2 and ``ENABLE`` toggles
        with another head streaming
      - isolation and commit per frame (``reconfig_b2b``, ``truncate_rows``,
