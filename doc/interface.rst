@@ -213,8 +213,8 @@ geometry is the committed value of the head's ``GEOMETRY`` register (see
 Configuration commit).
 
 * A beat with frame start set begins a new frame when the head's ``ENABLE`` bit
-  is set in that cycle. The beat is the first beat of pixel (0, 0). A frame
-  start with ``ENABLE`` clear is discarded like any beat outside a frame.
+  is set. The beat is the first beat of pixel (0, 0). A frame start with
+  ``ENABLE`` clear is discarded like any beat outside a frame.
 * The last beat of a pixel carries pixel end. Line end is looked at only on
   beats with pixel end and marks the last pixel of a line.
 * The frame is complete when the line end of row ``ROWS - 1`` is accepted. It is
@@ -267,9 +267,15 @@ any partial pixel before it. A head error affects only that head.
 
 When one beat breaks several rules, the first that applies in this order wins:
 a frame start with ``ENABLE`` set (a truncation, or a plain frame start when no
-frame is in progress), then extra echo, then short or long line. ``ENABLE`` is
-sampled every cycle, so a disable abort happens in the first cycle in which it
-is seen clear, whether a beat arrives or not. While ``ENABLE`` is clear, beats
+frame is in progress), then extra echo, then short or long line, then overflow.
+A frame start that finds no room is the exception. It is an overflow alone, it
+ends the frame in progress, and no truncation is counted.
+
+The ingress checks a beat in the cycle after its transfer, with ``ENABLE`` as
+it stands in that cycle. A write to ``CTRL`` that acts in the transfer cycle of
+a beat therefore already applies to that beat, and one that acts in the next
+cycle does not. ``ENABLE`` is sampled every cycle, so a disable abort happens
+in the first cycle in which it is seen clear, whether a beat arrives or not. While ``ENABLE`` is clear, beats
 outside a frame are discarded without a long-frame error, and such a beat after
 a complete frame ends the long-frame check for that gap. The line-end flag of a
 frame-start beat is ignored (a line is at least 16 pixels long), so a one-beat
@@ -278,6 +284,19 @@ frame-start pixel is pixel (0, 0) of a line in progress.
 Every cause increments that cause's counter. Causes 1 to 6 set the head-error
 interrupt status bit. After an abort, and after a long-frame error, the head
 discards beats until its next frame start.
+
+The event cycle of a head error or of a discarded beat is the second cycle
+after the transfer cycle of the beat, or, for a disable abort, the second cycle
+after the cycle in which the write that clears ``ENABLE`` acts. The error
+counters, ``DISCARDED`` and the head-error status bit change at the end of the
+event cycle, by the full count of that cycle's events (an error beat and the
+partial pixel it throws away are counted together).
+
+Every abort places a marker in the pixel FIFO. The marker shares the entry of
+the pixel whose beat caused it when that beat also ends the pixel (a one-beat
+frame-start pixel after a truncation), and otherwise takes a place of its own.
+The pixels that follow an abort therefore find one place less until the window
+former takes the marker.
 
 A frame is complete once its last line end is accepted, so nothing that follows
 (stray beats, a long-frame error, an ``ENABLE`` clear) changes what it outputs
@@ -448,7 +467,8 @@ cycles, where a head with n valid echoes per pixel needs ``n x PHASES`` cycles
 per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). The reference rate, 512 x 128
 pixels at 25 frames per second, gives ``P = 58.6`` cycles; four such heads with
 three echoes need 59 M of the 96 M cycles per second. Bursts of up to 8 pixels
-faster than this are absorbed by the pixel FIFO.
+faster than this are absorbed by the pixel FIFO, or 7 right after an abort
+whose marker takes a place of its own.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,
