@@ -12,7 +12,18 @@ extern "C" {
 #endif
 
 /* Operation kinds, as tb_bsu_header numbers them */
-enum { OP_END, OP_WRITE, OP_READ, OP_BEAT, OP_IDLE, OP_WAIT_IRQ, OP_SINK };
+enum {
+  OP_END,
+  OP_WRITE,
+  OP_READ,
+  OP_BEAT,
+  OP_IDLE,
+  OP_WAIT_IRQ,
+  OP_SINK,
+  OP_BEAT_LATER,
+  OP_IRQ_LEVEL,
+  OP_RESET
+};
 
 /* Ingress beat and egress record layout of the interface specification */
 #define BEAT_PIXEL_END 1u
@@ -29,6 +40,7 @@ enum { OP_END, OP_WRITE, OP_READ, OP_BEAT, OP_IDLE, OP_WAIT_IRQ, OP_SINK };
 #define RECORD_LAST_BIT 63
 
 #define GLOBAL 4u
+#define LARGEST_FRAME_ECHOES (1024u * 1024u * 4u)
 #define WORDS 64u
 #define HEAD_BLOCKS 15u
 #define FRAME_ROWS 8u
@@ -43,6 +55,20 @@ enum { OP_END, OP_WRITE, OP_READ, OP_BEAT, OP_IDLE, OP_WAIT_IRQ, OP_SINK };
 #define PIXEL_GAP 12u
 #define IRQ_LIMIT 200000u
 #define DRAIN_CYCLES 2000u
+#define PUBLISH_CYCLES 300u
+#define RESET_CYCLES 5u
+
+/* Race sweep: a frame start placed 0 to SWEEP_SPAN - 1 cycles after the
+   sweep starts, and a read or a clear SWEEP_LEAD cycles after it */
+#define SWEEP_LEAD 24u
+#define SWEEP_SPAN 28u
+#define SWEEP_SETTLE 60u
+
+/* Truncations in a row, more than an 8-bit counter holds */
+#define BURST_FRAMES 300u
+#define BURST_GAP 40u
+
+enum { PROBE_READ_STATUS, PROBE_CLEAR_STATUS, PROBE_READ_COUNT, PROBE_CLEAR_COUNT, PROBES };
 
 struct op {
   int kind;
@@ -57,6 +83,8 @@ struct op {
   uint32_t field_mask;
   uint32_t field_shift;
   uint32_t field_value;
+  int probe;
+  uint32_t delay;
   char what[80];
 };
 
@@ -103,6 +131,9 @@ static uint32_t radius;
 static uint32_t model[BSU_MAX_HEADS + 1][WORDS];
 static int failures;
 
+static uint32_t samples[PROBES][SWEEP_SPAN];
+static int sweep_head = -1;
+
 static void fail(const char *format, ...) {
   va_list args;
   failures++;
@@ -133,6 +164,7 @@ static struct op *add(int kind, const char *what) {
   memset(op, 0, sizeof *op);
   op->kind = kind;
   op->err = -1;
+  op->probe = -1;
   snprintf(op->what, sizeof op->what, "%s", what);
   return op;
 }
@@ -162,6 +194,27 @@ static void beat(uint32_t head, uint32_t tdata, uint32_t tuser) {
 static void idle(uint32_t cycles) { add(OP_IDLE, "idle")->data = cycles; }
 
 static void wait_irq(const char *what) { add(OP_WAIT_IRQ, what)->data = IRQ_LIMIT; }
+
+static void beat_later(uint32_t head, uint32_t delay, uint32_t tdata, uint32_t tuser) {
+  struct op *op = add(OP_BEAT_LATER, "beat placed ahead");
+  op->head = head;
+  op->addr = delay;
+  op->data = tdata;
+  op->user = tuser;
+}
+
+static void irq_level(uint32_t level, const char *what) {
+  struct op *op = add(OP_IRQ_LEVEL, what);
+  op->expect = level;
+}
+
+static void probe(uint32_t addr, int kind, uint32_t delay, const char *what) {
+  struct op *op = add(OP_READ, what);
+  op->addr = addr;
+  op->err = 0;
+  op->probe = kind;
+  op->delay = delay;
+}
 
 /* Register model */
 static uint32_t block_index(uint32_t addr) {
@@ -835,27 +888,218 @@ static void run_frames(uint32_t head) {
   read_reg(base + BSU_HEAD_DISCARDED, 0u, 0xFFFFFFFFu, 0, "DISCARDED after the frames");
 }
 
-/* With the egress held off and no pool pages, head 0 fills its reserve and
+/* With the egress held off and no pool pages, the head fills its reserve and
    the rest of the frame is dropped, ghost-only pixels as ghost drops */
-static void run_drops(void) {
+static void run_drops(uint32_t head) {
   struct frame frame;
-  uint32_t base = BSU_HEAD_BASE(0);
+  uint32_t base = BSU_HEAD_BASE(head);
+  uint32_t drop_bit = BSU_IRQ_EGRESS_DROP(head);
   uint32_t dropped;
+  char what[80];
 
   store(base + BSU_HEAD_POOL_SHARE, BSU_FIELD_SET(BSU_POOL_SHARE, 0u), 0u, "POOL_SHARE 0");
-  configure(0, BSU_MODE_FLAG, DROP_ROWS);
+  configure(head, BSU_MODE_FLAG, DROP_ROWS);
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, "IRQ_ENABLE cleared before the drops");
   sink(0, 0);
   /* The head still holds its tail page from the earlier frames, and the
      slots already used there are not free */
-  start_frame(&frame, 0, DROP_ROWS, BSU_MODE_FLAG,
-              RESERVE_RECORDS - written_of[0] % PAGE_RECORDS);
+  start_frame(&frame, head, DROP_ROWS, BSU_MODE_FLAG,
+              RESERVE_RECORDS - written_of[head] % PAGE_RECORDS);
   send_frame(&frame, 0);
-  check_stats(&frame, BSU_IRQ_FRAME_DONE(0) | BSU_IRQ_EGRESS_DROP(0));
+
+  snprintf(what, sizeof what, "head %u egress drop", (unsigned)head);
+  irq_level(0u, what);
+  /* Frame done may already be set, so it stays masked here */
+  store(BSU_REG_IRQ_ENABLE, ~(drop_bit | BSU_IRQ_FRAME_DONE(head)),
+        irq_bits() & ~(drop_bit | BSU_IRQ_FRAME_DONE(head)), what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, drop_bit, drop_bit, what);
+  irq_level(1u, what);
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, what);
+
+  check_stats(&frame, BSU_IRQ_FRAME_DONE(head) | drop_bit);
   dropped = frame.drop_ghost + frame.drop_pixel;
   if (frame.drop_ghost == 0 || frame.drop_pixel == 0) fail("the drop frame drops no ghost or no pixel");
-  check_counter(0, BSU_HEAD_DROP_TOTAL, 0u, dropped, "DROP_TOTAL after the drops");
+  check_counter(head, BSU_HEAD_DROP_TOTAL, 0u, dropped, "DROP_TOTAL after the drops");
   sink(1, 0);
   idle(DRAIN_CYCLES);
+}
+
+/* One frame start, then ENABLE cleared: the frame publishes with cause 7
+   and no head error */
+static void disable_abort(uint32_t head) {
+  uint32_t ctrl = BSU_HEAD_REG(head, BSU_HEAD_CTRL);
+  store(ctrl, BSU_FIELD_SET(BSU_CTRL_ENABLE, 1u), BSU_CTRL_ENABLE_MASK, "CTRL enabled");
+  beat(head, 0u, BEAT_PIXEL_END | BEAT_FRAME_START);
+  idle(20);
+  store(ctrl, 0u, 0u, "CTRL disabled in the frame");
+  idle(PUBLISH_CYCLES);
+  frames_of[head]++;
+}
+
+/* Each cause on its own bit: masked causes stay in the status, irq_o follows
+   the enabled bits and a W1C of one bit leaves the others */
+static void check_irq_causes(uint32_t head) {
+  uint32_t base = BSU_HEAD_BASE(head);
+  uint32_t done = BSU_IRQ_FRAME_DONE(head);
+  uint32_t error = BSU_IRQ_HEAD_ERROR(head);
+  uint32_t others = irq_bits() & ~done & ~error;
+  uint32_t frame_count;
+  char what[80];
+
+  snprintf(what, sizeof what, "head %u interrupt causes", (unsigned)head);
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, what);
+  write_reg(BSU_REG_IRQ_STATUS, 0xFFFFFFFFu, 0, what);
+  read_reg(BSU_REG_IRQ_STATUS, 0u, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+
+  snprintf(what, sizeof what, "head %u frame done alone", (unsigned)head);
+  disable_abort(head);
+  read_reg(BSU_REG_IRQ_STATUS, done, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, others | error, others | error, what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, done, done, what);
+  irq_level(1u, what);
+  write_reg(BSU_REG_IRQ_STATUS, done, 0, what);
+  read_reg(BSU_REG_IRQ_STATUS, 0u, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+
+  /* A frame start truncated by the next one, which is then disabled */
+  snprintf(what, sizeof what, "head %u head error and frame done", (unsigned)head);
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, what);
+  store(BSU_HEAD_REG(head, BSU_HEAD_CTRL), BSU_FIELD_SET(BSU_CTRL_ENABLE, 1u),
+        BSU_CTRL_ENABLE_MASK, what);
+  beat(head, 0u, BEAT_PIXEL_END | BEAT_FRAME_START);
+  idle(20);
+  frames_of[head]++;
+  disable_abort(head);
+  read_reg(BSU_REG_IRQ_STATUS, done | error, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, error, error, what);
+  irq_level(1u, what);
+  write_reg(BSU_REG_IRQ_STATUS, error, 0, what);
+  read_reg(BSU_REG_IRQ_STATUS, done, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, done | error, done | error, what);
+  irq_level(1u, what);
+  write_reg(BSU_REG_IRQ_STATUS, done, 0, what);
+  read_reg(BSU_REG_IRQ_STATUS, 0u, 0xFFFFFFFFu, 0, what);
+  irq_level(0u, what);
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, what);
+
+  frame_count = BSU_FIELD_SET(BSU_FRAME_COUNT_FRAMES, frames_of[head]) |
+                BSU_FIELD_SET(BSU_FRAME_COUNT_ABORTED, 1u) |
+                BSU_FIELD_SET(BSU_FRAME_COUNT_CAUSE, BSU_CAUSE_DISABLE);
+  read_reg(base + BSU_HEAD_FRAME_COUNT, frame_count, 0xFFFFFFFFu, 0, what);
+  check_counter(head, BSU_HEAD_ERR_TRUNCATED, 0u, 1u, what);
+  check_counter(head, BSU_HEAD_ABORT_DISABLE, 0u, 2u, what);
+}
+
+/* A read, a W1C and a clearing write swept across the cycle in which a
+   truncation sets the head-error bit and its counter. The event's latency
+   is not specified, but for every placement exactly one of these must be
+   seen: the read returning the new value, or the event surviving the clear
+   of the same placement. */
+static void check_races(uint32_t head) {
+  uint32_t count = BSU_HEAD_REG(head, BSU_HEAD_ERR_TRUNCATED);
+  uint32_t error = BSU_IRQ_HEAD_ERROR(head);
+  uint32_t start = BEAT_PIXEL_END | BEAT_FRAME_START;
+  uint32_t delay;
+  int kind;
+  char what[80];
+
+  sweep_head = (int)head;
+  store(BSU_REG_IRQ_ENABLE, 0u, 0u, "race sweep");
+  store(BSU_HEAD_REG(head, BSU_HEAD_CTRL), BSU_FIELD_SET(BSU_CTRL_ENABLE, 1u),
+        BSU_CTRL_ENABLE_MASK, "race sweep");
+  beat(head, 0u, start);
+  idle(SWEEP_SETTLE);
+  for (delay = 0; delay < SWEEP_SPAN; delay++) {
+    for (kind = 0; kind < PROBES; kind++) {
+      snprintf(what, sizeof what, "head %u race probe %d at %u", (unsigned)head, kind,
+               (unsigned)delay);
+      write_reg(BSU_REG_IRQ_STATUS, 0xFFFFFFFFu, 0, what);
+      write_reg(count, 0u, 0, what);
+      idle(SWEEP_SETTLE);
+      beat_later(head, delay, 0u, start);
+      idle(SWEEP_LEAD);
+      if (kind == PROBE_READ_STATUS) probe(BSU_REG_IRQ_STATUS, kind, delay, what);
+      if (kind == PROBE_CLEAR_STATUS) write_reg(BSU_REG_IRQ_STATUS, error, 0, what);
+      if (kind == PROBE_READ_COUNT) probe(count, kind, delay, what);
+      if (kind == PROBE_CLEAR_COUNT) write_reg(count, 0u, 0, what);
+      idle(SWEEP_SETTLE);
+      if (kind == PROBE_CLEAR_STATUS) probe(BSU_REG_IRQ_STATUS, kind, delay, what);
+      if (kind == PROBE_CLEAR_COUNT) probe(count, kind, delay, what);
+      frames_of[head]++;
+    }
+  }
+
+  /* Software takes the field mask as the counter's saturation value */
+  write_reg(count, 0u, 0, "truncation burst");
+  for (delay = 0; delay < BURST_FRAMES; delay++) {
+    beat(head, 0u, start);
+    idle(BURST_GAP);
+  }
+  frames_of[head] += BURST_FRAMES;
+  read_reg(count, BURST_FRAMES < BSU_ERR_COUNT_MASK ? BURST_FRAMES : BSU_ERR_COUNT_MASK,
+           0xFFFFFFFFu, 0, "ERR_TRUNCATED after the burst");
+
+  /* The frame-start beat of disable_abort truncates the last burst frame */
+  frames_of[head]++;
+  disable_abort(head);
+  write_reg(BSU_REG_IRQ_STATUS, 0xFFFFFFFFu, 0, "race sweep done");
+  for (kind = (int)BSU_CAUSE_EXTRA_ECHO; kind <= (int)BSU_CAUSE_DISABLE; kind++)
+    write_reg(BSU_HEAD_REG(head, BSU_HEAD_ERR_COUNT(kind)), 0u, 0, "race sweep done");
+}
+
+static void judge_races(void) {
+  uint32_t error;
+  uint32_t delay;
+  int reads_old = 0;
+  int reads_new = 0;
+
+  if (sweep_head < 0) return;
+  error = BSU_IRQ_HEAD_ERROR(sweep_head);
+  for (delay = 0; delay < SWEEP_SPAN; delay++) {
+    uint32_t status_read = (samples[PROBE_READ_STATUS][delay] & error) != 0;
+    uint32_t status_kept = (samples[PROBE_CLEAR_STATUS][delay] & error) != 0;
+    uint32_t count_read = samples[PROBE_READ_COUNT][delay];
+    uint32_t count_kept = samples[PROBE_CLEAR_COUNT][delay];
+    if (status_read + status_kept != 1)
+      fail("race sweep %u: head-error bit read %u, kept after W1C %u", (unsigned)delay,
+           (unsigned)status_read, (unsigned)status_kept);
+    if (count_read > 1 || count_kept > 1 || count_read + count_kept != 1)
+      fail("race sweep %u: ERR_TRUNCATED read %u, after a clearing write %u", (unsigned)delay,
+           (unsigned)count_read, (unsigned)count_kept);
+    reads_new += (int)status_read;
+    reads_old += (int)!status_read;
+  }
+  if (reads_new == 0 || reads_old == 0)
+    fail("race sweep never met the event (%d placements before it, %d after)", reads_new,
+         reads_old);
+
+  /* The beat of placement d is taken in cycle d + 1 of the sweep and its
+     event cycle is two cycles later. The read acts in cycle SWEEP_LEAD + 1,
+     so it sees the events of placements below SWEEP_LEAD - 2. */
+  if (reads_new != (int)SWEEP_LEAD - 2)
+    fail("race sweep: %d placements set the bit before the read, the event cycle gives %u",
+         reads_new, (unsigned)(SWEEP_LEAD - 2u));
+  printf("header test: race sweep, %d of %u placements set the bit before the read\n",
+         reads_new, (unsigned)SWEEP_SPAN);
+}
+
+/* irq_o high going into a reset, then every register at its reset value */
+static void check_reset(void) {
+  uint32_t head;
+  disable_abort(0);
+  store(BSU_REG_IRQ_ENABLE, BSU_IRQ_FRAME_DONE(0), BSU_IRQ_FRAME_DONE(0), "IRQ_ENABLE before reset");
+  irq_level(1u, "irq_o before reset");
+  add(OP_RESET, "reset")->data = RESET_CYCLES;
+  irq_level(0u, "irq_o after reset");
+  memset(model, 0, sizeof model);
+  for (head = 0; head < BSU_MAX_HEADS; head++) frames_of[head] = written_of[head] = 0;
+  check_map();
 }
 
 /* Egress weights 15 and 1: once the held-off egress opens, head 1 may take
@@ -907,12 +1151,21 @@ static void build_program(void) {
     check_ranges(head);
   }
   check_aliases();
-  for (head = 0; head < num_heads; head++) run_frames(head);
-  run_drops();
+  /* The largest frame must fit the statistics, which do not saturate */
+  if ((BSU_STAT_MASK & (BSU_STAT_MASK + 1u)) != 0u || BSU_STAT_MASK < LARGEST_FRAME_ECHOES)
+    fail("BSU_STAT_MASK 0x%X cannot count the echoes of the largest frame",
+         (unsigned)BSU_STAT_MASK);
+  for (head = 0; head < num_heads; head++) {
+    run_frames(head);
+    check_irq_causes(head);
+  }
+  check_races(num_heads - 1u);
+  for (head = 0; head < num_heads; head++) run_drops(head);
   if (num_heads > 1) run_weights();
   for (head = 0; head < num_heads; head++)
     store(BSU_HEAD_REG(head, BSU_HEAD_CTRL), 0u, 0u, "CTRL disabled");
   store(BSU_REG_IRQ_ENABLE, 0u, 0u, "IRQ_ENABLE cleared");
+  check_reset();
   add(OP_END, "end");
 }
 
@@ -957,6 +1210,13 @@ void hdr_test_result(unsigned rdata, int err) {
     if (current->user) weight_mark = arrival_count;
     return;
   }
+  if (current->kind == OP_IRQ_LEVEL) {
+    if (rdata != current->expect)
+      fail("%s: irq_o is %u, expected %u", current->what, (unsigned)rdata,
+           (unsigned)current->expect);
+    return;
+  }
+  if (current->probe >= 0) samples[current->probe][current->delay] = rdata;
   if (current->err >= 0 && err != current->err)
     fail("%s at 0x%03X: pslverr %d, expected %d", current->what, current->addr, err,
          current->err);
@@ -1012,6 +1272,7 @@ int hdr_test_finish(void) {
     if (record_seen[head] != record_count[head])
       fail("head %u: %lu records arrived, expected %lu", (unsigned)head,
            (unsigned long)record_seen[head], (unsigned long)record_count[head]);
+  judge_races();
   if (op_next < op_count)
     fail("program stopped at operation %lu of %lu", (unsigned long)op_next,
          (unsigned long)op_count);

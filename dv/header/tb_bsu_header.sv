@@ -24,6 +24,9 @@ module tb_bsu_header
   localparam int OP_IDLE = 4;
   localparam int OP_WAIT_IRQ = 5;
   localparam int OP_SINK = 6;
+  localparam int OP_BEAT_LATER = 7;
+  localparam int OP_IRQ_LEVEL = 8;
+  localparam int OP_RESET = 9;
 
   import "DPI-C" function int hdr_test_start(
     input int heads,
@@ -65,6 +68,24 @@ module tb_bsu_header
   logic                                irq;
   int                                  problems;
 
+  // Beats of the program, and one beat placed ahead of the operations after it
+  logic         [NUM_HEADS-1:0]        beat_valid;
+  logic         [NUM_HEADS-1:0][ 31:0] beat_data;
+  logic         [NUM_HEADS-1:0][  2:0] beat_user;
+  logic         [NUM_HEADS-1:0]        later_valid;
+  logic         [           31:0]      later_data;
+  logic         [            2:0]      later_user;
+  logic                                later_request;
+  int                                  later_head;
+  int                                  later_delay;
+  int                                  later_wait;
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_beat
+    assign s_axis_tvalid[h] = beat_valid[h] | later_valid[h];
+    assign s_axis_tdata[h]  = later_valid[h] ? later_data : beat_data[h];
+    assign s_axis_tuser[h]  = later_valid[h] ? later_user : beat_user[h];
+  end
+
   bsu_top #(
       .NUM_HEADS    (NUM_HEADS),
       .MAX_COLS     (MAX_COLS),
@@ -98,6 +119,50 @@ module tb_bsu_header
     clk = 1'b0;
     forever #(HALF_PERIOD_NS) clk = ~clk;
   end
+
+  // The request is taken at the edge after the operation that placed it, so
+  // the beat's cycle does not depend on which process runs first at an edge.
+  initial later_wait = -1;
+  always @(posedge clk) begin
+    later_valid <= '0;
+    if (later_request) begin
+      later_request <= 1'b0;
+      later_wait = later_delay;
+    end
+    if (later_wait == 0) later_valid[later_head] <= 1'b1;
+    if (later_wait >= 0) later_wait--;
+  end
+
+  // Outputs stay low in reset and up to the second rising edge after it
+  task automatic check_quiet(input string when);
+    if (irq !== 1'b0 || pready !== 1'b0 || m_axis_tvalid !== 1'b0 || s_axis_tready !== '0) begin
+      $display("MISMATCH %s: irq %b pready %b m_axis_tvalid %b s_axis_tready %b", when, irq,
+               pready, m_axis_tvalid, s_axis_tready);
+      problems++;
+    end
+  endtask
+
+  task automatic reset_block(input int cycles);
+    int waited;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    check_quiet("in the first cycle after reset");
+    waited = 1;
+    while (s_axis_tready !== '1 && waited < READY_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (s_axis_tready !== '1 || waited != 2) begin
+      $display("MISMATCH s_axis_tready_o high %0d cycles after reset, expected 2", waited);
+      problems++;
+    end
+  endtask
 
   // Inputs change after a rising edge and outputs are sampled at the falling
   // edge, so nothing races with the block's flops.
@@ -167,9 +232,10 @@ module tb_bsu_header
 
     problems      = 0;
     rst_n         = 1'b0;
-    s_axis_tvalid = '0;
-    s_axis_tdata  = 'x;
-    s_axis_tuser  = 'x;
+    beat_valid    = '0;
+    beat_data     = 'x;
+    beat_user     = 'x;
+    later_request = 1'b0;
     m_axis_tready = 1'b1;
     psel          = 1'b0;
     penable       = 1'b0;
@@ -179,7 +245,10 @@ module tb_bsu_header
     void'(hdr_test_start(NUM_HEADS, MAX_COLS, ECHOES, KERNEL_RADIUS));
 
     // Reset and wait for the ingress to come up
-    repeat (RESET_CYCLES) @(negedge clk);
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_quiet("in the first reset");
+    end
     rst_n = 1'b1;
     cycles = 0;
     do begin
@@ -198,17 +267,33 @@ module tb_bsu_header
       if (kind == OP_END) break;
       rdata = 0;
       err = 0;
-      if (kind != OP_BEAT) s_axis_tvalid <= '0;
+      if (kind != OP_BEAT) beat_valid <= '0;
       if (kind != OP_WRITE && kind != OP_READ) release_bus();
       case (kind)
         OP_WRITE: apb(1'b1, addr, data, rdata, err);
         OP_READ: apb(1'b0, addr, 0, rdata, err);
         OP_BEAT: begin
-          s_axis_tvalid <= NUM_HEADS'(1) << head;
-          s_axis_tdata[head] <= data;
-          s_axis_tuser[head] <= 3'(user);
+          beat_valid <= NUM_HEADS'(1) << head;
+          beat_data[head] <= data;
+          beat_user[head] <= 3'(user);
           @(negedge clk);
           err = s_axis_tready[head] === 1'b1 ? 0 : 1;
+          @(posedge clk);
+        end
+        OP_BEAT_LATER: begin
+          later_head = head;
+          later_delay = int'(addr);
+          later_data = data;
+          later_user = 3'(user);
+          later_request <= 1'b1;
+        end
+        OP_IRQ_LEVEL: begin
+          @(negedge clk);
+          rdata = irq === 1'b1 ? 1 : irq === 1'b0 ? 0 : 2;
+          @(posedge clk);
+        end
+        OP_RESET: begin
+          reset_block(int'(data));
           @(posedge clk);
         end
         OP_IDLE: repeat (data) @(posedge clk);
@@ -235,7 +320,7 @@ module tb_bsu_header
       hdr_test_result(rdata, err);
     end
 
-    s_axis_tvalid <= '0;
+    beat_valid <= '0;
     release_bus();
     failures = hdr_test_finish() + problems;
     if (failures == 0) begin

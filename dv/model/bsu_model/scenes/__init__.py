@@ -3,7 +3,7 @@
 from functools import partial
 
 from . import (coverage, directed, matrix, multihead, random_multihead,
-               randomized, rate, review)
+               randomized, rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -67,6 +67,8 @@ SCENES = {
     "ghost_last": matrix.build_ghost_last,
     "ghost_drop": matrix.build_ghost_drop,
     "reset_matrix": matrix.build_reset_matrix,
+    "stats_frames": software.build_stats_frames,
+    "stats_drops": software.build_stats_drops,
 }
 
 SCENES.update({f"rate_row_r_spare_{part + 1}":
