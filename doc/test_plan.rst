@@ -126,6 +126,26 @@ Top-level scenes
    * - a last line that lasts more than 2^20 cycles (about 11 ms)
      - the flush paced by the saturated line time (``slow_last_line``)
      - in the suite
+   * - one case per reset epoch on every head: an empty last pixel with the
+       interrupt masked, every echo flagged and then every echo removed, a
+       short line during the previous frame's flush, an extra echo in row 0,
+       ``ENABLE`` cleared inside the first pixel; counters read in cycle 0
+       after each reset
+     - exact statistics, counters and ``IRQ_STATUS`` of each case as software
+       reads them (``stats_frames``)
+     - in the suite
+   * - a frame dropped whole once the reserve is full and ``POOL_SHARE`` is 0
+     - zero admitted records, exact drop counts and drop status
+       (``stats_drops``)
+     - in the suite
+
+The register-header test (``dv/header``, run by ``make test``) drives the block
+through the C header over DPI at one, two and four heads. It touches every
+register and field of the map, checks ``irq_o`` for each interrupt cause with
+and without its enable bit, places a truncation at 28 offsets around a read, a
+``W1C`` and a clearing write to check the event cycle, counts 300 truncations
+past 8 bits, and checks every register at its reset value after a reset in
+mid-traffic.
 
 Unit testbenches
 ----------------
