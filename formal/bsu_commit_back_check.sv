@@ -358,115 +358,325 @@ module bsu_commit_back_check
     end
   end
 
-  // The lemmas tasks prove the parity group and the helpers for every depth.
-  // The bank group did not converge that way, not even with the other two
-  // assumed, so the bounded task checks all three.
-`ifdef COMMIT_BOUNDED
-`define COMMIT_LEMMA(x) assert (x)
-`define COMMIT_HELPER(x) assert (x)
-`define COMMIT_GOAL(x) assert (x)
-`else
-`define COMMIT_LEMMA(x) assert (x)
-`define COMMIT_HELPER(x) assert (x)
-`define COMMIT_GOAL(x)
-`endif
+  // Bank claims. A frame claims its parity from its first write in row R
+  // until its marker closes it without work or its token with work leaves the
+  // scorer, which is when the former holds busy_q for that parity. The claim
+  // moves along with the frame, and one term each counts it in the open frame,
+  // the cycle after its last write, the flush, a parked abort, the token in the
+  // window regs, a marker in the step queue or a token in the scorer.
+  localparam int unsigned CLAIM_TERMS = 5 + STEP_DEPTH + TOKENS;
 
+  logic [CLAIM_TERMS-1:0] claim_terms;
+  logic [CLAIM_TERMS-1:0] claim_parity;
+  logic [1:0][3:0]        claims;
+  logic [ STEP_DEPTH-1:0] step_next_in;
+  logic [ STEP_DEPTH-1:0] step_column;
+  logic                   tail_row_r;
+
+  // W's part: its own claims, its steps in the queue, and whether W still
+  // streams pixels or sweeps
+  logic [            3:0] own_claims;
+  logic                   own_columns;
+  logic                   own_marker;
+  logic                   own_stream;
+  logic                   own_split;
+  logic                   claim_q;
+  logic                   hold_q;
+
+  always_comb begin
+    claim_terms[0]  = u_former.in_frame_q && u_former.row_r_seen_q;
+    claim_parity[0] = u_former.parity_q;
+    claim_terms[1]  = u_former.stat_end_q;
+    claim_parity[1] = u_former.parity_q;
+    claim_terms[2]  = u_former.flush_q;
+    claim_parity[2] = u_former.flush_parity_q;
+    claim_terms[3]  = u_former.late_q && u_former.late_step_q.row_r_seen;
+    claim_parity[3] = u_former.late_step_q.parity;
+    claim_terms[4]  = u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work;
+    claim_parity[4] = u_former.u_regs.eof_q.parity;
+    for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+      claim_terms[5+i]  = occupied[i] && (u_former.step_q[i].kind != 2'd0) &&
+                          u_former.step_q[i].row_r_seen;
+      claim_parity[5+i] = u_former.step_q[i].parity;
+    end
+    for (int unsigned j = 0; j < TOKENS; j++) begin
+      claim_terms[5+STEP_DEPTH+j]  = (32'(token_count_q) > j) && token_work_q[j];
+      claim_parity[5+STEP_DEPTH+j] = token_parity_q[j];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+      step_next_in[i] = (3'(2'(i - 32'(u_former.head_q))) + 3'd1 < u_former.count_q);
+      step_column[i]  = u_former.step_q[i].kind == 2'd0;
+    end
+  end
+
+  // Steps still to come behind the queue's tail end with a marker in row R
+  assign tail_row_r = ((u_former.in_frame_q && (u_former.row_r_seen_q || u_former.read_done_q)) ||
+                       u_former.stat_end_q || u_former.flush_q) &&
+                      (!u_former.late_q || u_former.flush_q);
+
+  always_comb begin
+    claims = '0;
+    for (int unsigned i = 0; i < CLAIM_TERMS; i++) begin
+      if (claim_terms[i]) claims[claim_parity[i]] += 4'd1;
+    end
+
+    own_columns = 1'b0;
+    own_marker  = 1'b0;
+    for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+      own_columns |= occupied[i] && mark_q[i] && step_column[i];
+      own_marker  |= occupied[i] && mark_q[i] && !step_column[i];
+    end
+
+    // W's steps sit in one run that only its marker ends
+    own_split = 1'b0;
+    begin
+      logic seen;
+      logic done;
+      seen = 1'b0;
+      done = 1'b0;
+      for (int unsigned k = 0; k < STEP_DEPTH; k++) begin
+        if (32'(u_former.count_q) > k) begin
+          if (mark_q[2'(u_former.head_q + 2'(k))]) begin
+            if (done) own_split = 1'b1;
+            seen = 1'b1;
+            if (!step_column[2'(u_former.head_q + 2'(k))]) done = 1'b1;
+          end else if (seen && !done) begin
+            own_split = 1'b1;
+          end
+        end
+      end
+    end
+    own_stream = (pixels_q && !u_former.abort_done_q) || sweeps_q || parked_q;
+
+    own_claims = 4'(pixels_q && !u_former.abort_done_q && u_former.in_frame_q &&
+                    u_former.row_r_seen_q) +
+                 4'(sweeps_q && u_former.stat_end_q) + 4'(sweeps_q && u_former.flush_q) +
+                 4'(parked_q && u_former.late_q && u_former.late_step_q.row_r_seen) +
+                 4'(token_due_q && u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work);
+    for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
+      own_claims += 4'(occupied[i] && mark_q[i] && !step_column[i] &&
+                       u_former.step_q[i].row_r_seen);
+    end
+    for (int unsigned j = 0; j < TOKENS; j++) begin
+      own_claims += 4'((32'(token_count_q) > j) && token_watched_q[j] && token_work_q[j]);
+    end
+  end
+
+  // W holds a claim from its first write in row R. W's bank must hold from W's
+  // frame start until W is finished, unless W aborts below row R and hands its
+  // parity back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= 1'b0;
+      hold_q  <= 1'b0;
+    end else begin
+      if (own_open) hold_q <= 1'b1;
+      if ((pixels_q && !u_former.abort_done_q && u_former.abort_go && !u_former.row_r_seen_q) ||
+          (own_token && !work_q) || own_token_done) begin
+        hold_q <= 1'b0;
+      end
+      if (u_former.pix_write_gnt && u_former.center_row && pixels_q) claim_q <= 1'b1;
+      if ((own_pop && (u_former.step_q[head_slot].kind != 2'd0) && !u_former.u_regs.had_work_q) ||
+          own_token_done) begin
+        claim_q <= 1'b0;
+      end
+    end
+  end
+
+  // Every check below is proved for every depth by one induction. The a_
+  // checks are the goals and the h_ checks the invariants that make them
+  // inductive.
   always_comb begin
     if (rst_ni) begin
       // W's frame-start pixel loads the bank of W's parity, and W's steps,
       // window, jobs and flush all carry that parity
-      if (own_open) `COMMIT_LEMMA(bank_load);
+      if (own_open) a_open_loads: assert (bank_load);
       if (pixels_q && !u_former.abort_done_q) begin
-        `COMMIT_LEMMA(u_former.in_frame_q && (u_former.parity_q == parity_q));
+        a_frame_parity: assert (u_former.in_frame_q && (u_former.parity_q == parity_q));
       end
-      for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
-        if (occupied[i] && mark_q[i]) `COMMIT_LEMMA(u_former.step_q[i].parity == parity_q);
+      if (window_q) a_window_parity: assert (u_former.u_regs.parity_q == parity_q);
+      if (own_final) a_final_parity: assert (final_job.parity == parity_q);
+      if (own_early) a_early_parity: assert (early_job.parity == parity_q);
+      if (sweeps_q && u_former.flush_q) begin
+        a_flush_parity: assert (u_former.flush_parity_q == parity_q);
       end
-      if (window_q) `COMMIT_LEMMA(u_former.u_regs.parity_q == parity_q);
-      if (own_final) `COMMIT_LEMMA(final_job.parity == parity_q);
-      if (own_early) `COMMIT_LEMMA(early_job.parity == parity_q);
-      if (sweeps_q && u_former.flush_q) `COMMIT_LEMMA(u_former.flush_parity_q == parity_q);
 
       // Nothing reads W's bank before W has a pixel in row R, which is where
       // the front proof vouches for what W loaded
-      if (reads_bank) `COMMIT_LEMMA(row_r_seen);
+      if (reads_bank) a_row_r_first: assert (row_r_seen);
 
-      // Nothing of W before W is chosen, and the token queue holds nothing
-      // beyond its count
-      if (!chosen_q) begin
-        `COMMIT_HELPER(!pixels_q && !row_r_q && !sweeps_q && !parked_q && (mark_q == '0) &&
-                       !window_q && !token_due_q && !live_q && !work_q && !read_q &&
-                       !finished_q && (token_watched_q == '0));
-      end
-      for (int unsigned j = 0; j < TOKENS; j++) begin
-        if (32'(token_count_q) <= j) begin
-          `COMMIT_HELPER(!token_watched_q[j] && !token_work_q[j] && !token_parity_q[j]);
-        end
-      end
-      `COMMIT_HELPER(32'(token_count_q) <= TOKENS);
-      `COMMIT_HELPER(!(token_watched_q[0] && token_watched_q[1]));
-
-      // Helpers of the bank group: the window holds no job or work between a
-      // marker and the next column, and W's steps run on behind another
-      // frame's marker up to W's own.
-      if (after_marker_q) begin
-        `COMMIT_HELPER(!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
-                       (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
-      end
-      if (window_q) `COMMIT_HELPER(!after_marker_q);
-      for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
-        if (occupied[i] && mark_q[i]) begin
-          if (2'(i) == head_slot) begin
-            `COMMIT_HELPER(window_q || after_marker_q);
-          end else begin
-            `COMMIT_HELPER(mark_q[2'(i-1)] || (u_former.step_q[2'(i-1)].kind != 2'd0));
-          end
-        end
-        if (window_q && occupied[i] && (2'(i) == head_slot)) `COMMIT_HELPER(mark_q[i]);
-      end
-
-      // No marker of another frame closes W's bank, and no token of another
-      // frame with work and W's parity is on its way
-      if (read_q && !finished_q) begin
-        for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
-          if (occupied[i] && !mark_q[i] && (u_former.step_q[i].kind != 2'd0) &&
-              (u_former.step_q[i].parity == parity_q)) begin
-            `COMMIT_GOAL(!u_former.step_q[i].row_r_seen);
-          end
-        end
-        if (u_former.late_q && !parked_q && (u_former.late_step_q.parity == parity_q)) begin
-          `COMMIT_GOAL(!u_former.late_step_q.row_r_seen);
-        end
-        if (u_former.u_regs.eof_valid_q && !token_due_q &&
-            (u_former.u_regs.eof_q.parity == parity_q)) begin
-          `COMMIT_GOAL(!u_former.u_regs.eof_q.had_work);
-        end
-      end
-      if (read_q && !finished_q && !own_token) begin
-        `COMMIT_GOAL(u_former.busy_q[parity_q] || (u_former.read_done_q && pixels_q));
-      end
-
-      // W's token carries its parity and work, and W's bank stays busy until
-      // the token releases it
+      // W's token carries its parity and work, and the bank holds what W
+      // loaded until W's token has left the scorer
       if (token_due_q) begin
-        `COMMIT_GOAL(u_former.u_regs.eof_valid_q && (u_former.u_regs.eof_q.parity == parity_q) &&
-                     (u_former.u_regs.eof_q.had_work == work_q));
+        a_token_due: assert (u_former.u_regs.eof_valid_q &&
+                             (u_former.u_regs.eof_q.parity == parity_q) &&
+                             (u_former.u_regs.eof_q.had_work == work_q));
       end
-      if (window_q) `COMMIT_GOAL(u_former.u_regs.had_work_q == work_q);
-      if (live_q && !finished_q && !own_token) begin
-        `COMMIT_GOAL(u_former.busy_q[parity_q] ||
-                     (u_former.read_done_q && pix_valid_i && pixels_q && !pix_hdr_i.abort_valid));
+      if (own_token) a_own_token: assert ((eof.parity == parity_q) && (eof.had_work == work_q));
+      if (reads_bank) a_bank_held: assert (bank_view(bank[0][parity_q]) == expect_q);
+    end
+  end
+
+  // Harness, step queue, stream and window
+  always_comb begin
+    if (rst_ni) begin
+      if (!chosen_q) begin
+        h_unchosen: assert (!pixels_q && !row_r_q && !sweeps_q && !parked_q && (mark_q == '0) &&
+                            !window_q && !token_due_q && !live_q && !work_q && !read_q &&
+                            !finished_q && (token_watched_q == '0) && !claim_q && !hold_q);
       end
-      for (int unsigned j = 0; j < TOKENS; j++) begin
-        if (read_q && !finished_q && (32'(token_count_q) > j) && !token_watched_q[j] &&
-            token_work_q[j]) begin
-          `COMMIT_GOAL(token_parity_q[j] != parity_q);
+      h_queue_count: assert (32'(u_former.count_q) <= STEP_DEPTH);
+      h_queue_tail: assert (u_former.tail_q == 2'(u_former.head_q + u_former.count_q));
+      if (u_former.flush_req_q) begin
+        h_sweep_room: assert ((32'(u_former.count_q) < STEP_DEPTH) && u_former.flush_q &&
+                              (32'(u_former.sweep_q) < R));
+      end
+      if (u_former.late_q) begin
+        h_late_step: assert ((u_former.late_step_q.kind == 2'd2) &&
+                             !u_former.late_step_q.row_r_seen);
+      end
+
+      if (u_former.in_frame_q) h_stream_open: assert (u_stream.open_q);
+      if (u_stream.open_q && !u_former.in_frame_q) h_stream_abort: assert (u_former.abort_done_q);
+      if (u_former.abort_done_q) begin
+        h_abort_entry: assert (!u_former.in_frame_q && u_stream.held_q &&
+                               u_stream.held_entry_q.has_abort && u_stream.held_entry_q.has_pixel);
+      end
+      if (u_former.read_done_q) begin
+        h_read_entry: assert (u_former.in_frame_q && u_stream.held_q &&
+                              u_stream.held_entry_q.has_pixel && !u_stream.held_entry_q.has_abort &&
+                              !u_stream.held_entry_q.start && u_stream.held_entry_q.row_r &&
+                              !u_former.abort_done_q && !u_former.flush_q && !u_former.late_q &&
+                              !u_former.stat_end_q);
+      end
+
+      if (after_marker_q) begin
+        h_marker_empty: assert (!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
+                                (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
+      end
+      if (window_q) h_window_work: assert (u_former.u_regs.had_work_q == work_q);
+    end
+  end
+
+  // Claims: one frame at most per parity, busy exactly while one exists, and
+  // the frame in the window ends with a marker in row R
+  always_comb begin
+    if (rst_ni) begin
+      if (u_former.in_frame_q && !u_former.row_r_seen_q) begin
+        h_claims_start: assert (claims[u_former.parity_q] == '0);
+      end
+      if (u_former.flush_q) h_flush_alone: assert (!(u_former.in_frame_q && u_former.row_r_seen_q));
+      if (!after_marker_q) begin
+        h_window_row_r: assert ((u_former.count_q != '0) ?
+                                (step_column[head_slot] || u_former.step_q[head_slot].row_r_seen) :
+                                tail_row_r);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    always_comb begin
+      if (rst_ni) begin
+        h_claims_one: assert (claims[p] <= 4'd1);
+        h_claims_busy: assert (u_former.busy_q[p] == (claims[p] != '0));
+      end
+    end
+  end
+
+  // W's stages
+  always_comb begin
+    if (rst_ni) begin
+      h_own_claims: assert (own_claims == 4'(claim_q));
+      h_own_run: assert (!own_split);
+      if (hold_q) begin
+        h_hold_bank: assert (bank_view(bank[0][parity_q]) == expect_q);
+        h_hold_parity: assert (claim_q || (token_due_q && !work_q) ||
+                               (pixels_q && !u_former.abort_done_q));
+      end
+      if (chosen_q && !hold_q && !finished_q) begin
+        h_early_abort: assert (!read_q && !work_q && !live_q && !window_q && !own_columns &&
+                               !sweeps_q && !(pixels_q && !u_former.abort_done_q));
+      end
+      if (read_q) h_read_row_r: assert (row_r_q);
+      if (read_q && !token_due_q && (token_watched_q == '0) && !finished_q) begin
+        h_read_window: assert (window_q || own_columns);
+      end
+      if (live_q || claim_q || window_q || own_columns || sweeps_q ||
+          (pixels_q && !u_former.abort_done_q && u_former.read_done_q)) begin
+        h_columns_read: assert (read_q);
+      end
+      if (work_q) begin
+        h_work_live: assert ((live_q || finished_q) &&
+                             (window_q || token_due_q || (token_watched_q != '0) || finished_q));
+      end
+      if (own_marker) h_marker_last: assert (!own_stream);
+      if (parked_q) begin
+        h_parked: assert (u_former.late_q && !u_former.late_step_q.row_r_seen && !sweeps_q &&
+                          (u_former.late_step_q.parity == parity_q) &&
+                          !(pixels_q && !u_former.abort_done_q));
+      end
+      if (sweeps_q) begin
+        h_sweeps: assert ((u_former.stat_end_q || u_former.flush_q) &&
+                          (u_former.flush_q || (u_former.parity_q == parity_q)) &&
+                          !(pixels_q && !u_former.abort_done_q));
+      end
+      if (token_due_q) begin
+        h_due_empty: assert (!own_stream && !own_columns && !own_marker && !window_q);
+      end
+      if (token_watched_q != '0) begin
+        h_scorer_empty: assert (!own_stream && !own_columns && !own_marker && !window_q &&
+                                !token_due_q);
+      end
+      if (finished_q) begin
+        h_finished_empty: assert (!own_stream && !own_columns && !own_marker && !window_q &&
+                                  !live_q && !claim_q && !hold_q &&
+                                  (!work_q || (!token_due_q && (token_watched_q == '0))));
+      end
+
+      // W's parity is busy from W's first read in row R on
+      if (read_q && !finished_q && !own_token) begin
+        h_busy_read: assert (u_former.busy_q[parity_q] || (u_former.read_done_q && pixels_q));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < STEP_DEPTH; i++) begin : g_step
+    localparam int unsigned PREV = (i + STEP_DEPTH - 1) % STEP_DEPTH;
+    localparam int unsigned NEXT = (i + 1) % STEP_DEPTH;
+
+    always_comb begin
+      if (rst_ni) begin
+        if (occupied[i] && mark_q[i]) begin
+          a_step_parity: assert (u_former.step_q[i].parity == parity_q);
+          if (2'(i) == head_slot) begin
+            h_step_first: assert (window_q || after_marker_q);
+          end else begin
+            h_step_follows: assert (mark_q[PREV] || (u_former.step_q[PREV].kind != 2'd0));
+          end
+        end
+        if (window_q && occupied[i] && (2'(i) == head_slot)) h_step_window: assert (mark_q[i]);
+        if (occupied[i] && step_column[i]) begin
+          h_column_row_r: assert (step_next_in[i] ?
+                                  (step_column[NEXT] || u_former.step_q[NEXT].row_r_seen) :
+                                  tail_row_r);
         end
       end
-      if (own_token) `COMMIT_GOAL((eof.parity == parity_q) && (eof.had_work == work_q));
+    end
+  end
 
-      // The bank holds what W loaded until W's token has left the scorer
-      if (reads_bank) `COMMIT_GOAL(bank_view(bank[0][parity_q]) == expect_q);
+  for (genvar j = 0; j < TOKENS; j++) begin : g_token
+    always_comb begin
+      if (rst_ni) begin
+        if (32'(token_count_q) <= j) begin
+          h_token_empty: assert (!token_watched_q[j] && !token_work_q[j] && !token_parity_q[j]);
+        end
+        if ((32'(token_count_q) > j) && token_watched_q[j]) begin
+          h_token_own: assert ((token_parity_q[j] == parity_q) && (token_work_q[j] == work_q));
+        end
+      end
     end
   end
 

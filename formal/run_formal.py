@@ -24,13 +24,11 @@ SLOW_TASKS = [
     "egress_path bmc_stream",
     "commit_front prove_r2",
     "commit_regs prove_h2",
-    "commit_back lemmas_r2",
     "egress_arbiter prove_h3",
     "commit_front prove_r1",
     "commit_fifo prove",
     "egress_pages bmc_data",
     "egress_path cover_reuse",
-    "commit_back bmc_r1",
 ]
 
 
