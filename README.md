@@ -133,7 +133,7 @@ Proofs of `make formal`, with their reach (details and sizes in
 | egress: no run out of pages | BMC | 17 cycles at the formal size |
 | line store: no write outside the head's partition | PDR | unbounded, 2 and 3 heads |
 | commit: register file, classifier and FIFO keep every pixel on its own configuration | k-induction; PDR | unbounded |
-| commit: a frame's bank holds until its token leaves the scorer | BMC | 16 cycles (known issue) |
+| commit: a frame's bank holds until its token leaves the scorer | k-induction | unbounded, R = 1 and 2 |
 
 The layout, sign-off and masking-quality figures were measured on the RTL as
 landed with this README.
@@ -164,8 +164,6 @@ weakness, one line each with its reason. The main ones:
   back-pressures the window former.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
-- The proof that a frame's bank holds until its token leaves the scorer is
-  bounded to 16 cycles; simulation checks it in every run.
 - The equivalence check of the routed netlist proves a correct netlist equal in
   minutes, but a netlist with one gate changed ended without an answer after
   30 minutes rather than with a counterexample; `make signoff` fails on it
