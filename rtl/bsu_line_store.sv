@@ -10,7 +10,7 @@ module bsu_line_store
     parameter int unsigned WORD_W    = 304
 ) (
     input  logic                             clk_i,
-    // The assertions' disable condition reads the reset, which lint takes for a synchronous use.
+    // The reset also gates the RAM request and the assertions, which lint takes for a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input  logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -67,7 +67,11 @@ module bsu_line_store
     end
   end
 
-  assign ram_req = |gnt_o;
+  // We hold the RAM idle while the reset is low. A reset that starts low in
+  // simulation gives the flops here no falling edge, so the wheel and the heads'
+  // requests keep random values up to the first clock edge, and at three heads
+  // such a mix can address past the last word.
+  assign ram_req = |gnt_o && rst_ni;
 
   bsu_sram_1p #(
       .WORDS(WORDS),
