@@ -251,3 +251,30 @@ def test_anchored_writes_survive_the_files(tmp_path):
     again = read_scene(tmp_path)
     run_scene(again)
     assert again.records == scene.records
+
+
+@pytest.mark.parametrize("build", [TWO, Build(4, 512, 3, 2),
+                                   Build(4, 512, 3, 1)], ids=str)
+def test_long_line_behind_a_wider_flush_keeps_the_rate_rule(build):
+    head, _ = matrix.heads_of(build, 83)
+    scene = build_scene("error_matrix", build, 83)
+    beats = scene.epochs[0].heads[head]
+    cycles = beat_cycles(beats)
+    frames = []
+    for number, beat in enumerate(beats):
+        if beat.tuser & FRAME_START:
+            frames.append([])
+        if frames and beat.tuser & PIXEL_END:
+            frames[-1].append((cycles[number], beat.tuser))
+    wide = matrix.WIDE_FLUSH * matrix.ERROR_SHAPE[1]
+    narrowed = 0
+    for before, after in zip(frames, frames[1:]):
+        ends = [number for number, (_, tuser) in enumerate(before)
+                if tuser & LINE_END and number]
+        if not ends or ends[0] + 1 != wide:
+            continue
+        narrowed += 1
+        spacing = (after[-1][0] - after[0][0]) / (len(after) - 1)
+        assert spacing >= build.num_heads * (2 + matrix.WIDE_FLUSH)
+    assert narrowed == 1
+

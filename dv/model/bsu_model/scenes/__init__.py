@@ -2,8 +2,8 @@
 
 from functools import partial
 
-from . import (coverage, directed, matrix, multihead, random_multihead,
-               randomized, rate, review, software)
+from . import (coverage, directed, edges, matrix, multihead,
+               random_multihead, randomized, rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -69,6 +69,9 @@ SCENES = {
     "reset_matrix": matrix.build_reset_matrix,
     "stats_frames": software.build_stats_frames,
     "stats_drops": software.build_stats_drops,
+    "commit_edge": edges.build_commit_edge,
+    "enable_edges": edges.build_enable_edges,
+    "abort_restart": edges.build_abort_restart,
 }
 
 SCENES.update({f"rate_row_r_spare_{part + 1}":

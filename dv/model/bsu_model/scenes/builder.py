@@ -192,7 +192,8 @@ class SceneBuilder:
             stream.add(cycle, echo.pack(), flags)
             slack = start + interval - cycle - (len(echoes) - number)
             if self.spread and slack > 0:
-                cycle += 1 + self.rng.randint(0, min(self.spread, slack))
+                cycle += 1 + self.rng.randint(0, min(self.spread,
+                                                     math.floor(slack)))
             else:
                 cycle += 1
         # Keep the fraction of a non-integer interval unless we were held.

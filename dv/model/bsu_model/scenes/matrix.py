@@ -319,6 +319,15 @@ def apb_error_responses(scene, head):
     scene.read(regs.IRQ_ENABLE)
 
 
+# Width of the flushed frame before a long line, as a multiple of the error
+# shape's width, and the pixel interval that keeps the rate rule behind it
+WIDE_FLUSH = 2
+
+
+def narrowing_interval(matrix):
+    return max(matrix.interval, matrix.build.num_heads * (2 + WIDE_FLUSH))
+
+
 def flush_before(matrix, config, wide=False):
     """A complete frame whose flush runs as the next one starts.
 
@@ -328,8 +337,9 @@ def flush_before(matrix, config, wide=False):
     scene, head = matrix.scene, matrix.test
     if not wide:
         scene.frame(head, matrix.grid(config))
-        return
-    wider = config.with_(cols=min(4 * config.cols, matrix.build.max_cols))
+        return config
+    wider = config.with_(cols=min(WIDE_FLUSH * config.cols,
+                                  matrix.build.max_cols))
     scene.reconfigure(head, wider, config)
 
     def back(row):
@@ -337,6 +347,12 @@ def flush_before(matrix, config, wide=False):
             scene.reconfigure(head, config, wider)
 
     scene.frame(head, matrix.grid(wider), after_row=back)
+    return wider
+
+
+def flush_time(matrix, config):
+    """Upper bound on the flush of a frame that no next frame paces."""
+    return matrix.build.radius * config.cols * matrix.interval
 
 
 def build_error_matrix(name, build, seed):
@@ -356,13 +372,23 @@ def build_error_matrix(name, build, seed):
     for cause in causes:
         for situation in (MID, FLUSH, START):
             row, col = error_position(cause, situation, config)
+            flushed = None
             if situation == FLUSH:
-                flush_before(matrix, config, wide=cause == "long line")
+                flushed = flush_before(matrix, config,
+                                       wide=cause == "long line")
+            if flushed is not None and flushed.cols > config.cols:
+                scene.set_interval(matrix.test, narrowing_interval(matrix))
             inject(matrix, cause, config, matrix.grid(config), row, col,
                    tight=situation == FLUSH)
+            scene.set_interval(matrix.test, matrix.interval)
             if cause == "truncated":
                 scene.frame(matrix.test, matrix.grid(config), tight=True)
-            matrix.gap()
+            # The aborted frame publishes behind the flush, so the next case
+            # waits for it to have a statistics poll of its own
+            if flushed is not None and cause != "truncated":
+                matrix.gap(CASE_GAP + flush_time(matrix, flushed))
+            else:
+                matrix.gap()
 
     # Long frame: a stray line right after the last line end, one while the
     # flush runs, and one long after it
@@ -392,8 +418,10 @@ def build_error_matrix(name, build, seed):
     return matrix.finish()
 
 
-# Reconfiguration between back-to-back frames
+# Reconfiguration between back-to-back frames. The steps narrow a frame by
+# up to four times, which the rate rule allows at 6 x NUM_HEADS cycles.
 RECONFIG_INTERVAL = 12
+RECONFIG_NARROWING = 4
 
 # Saturated only while AMP_SAT and WIDTH_SAT are at most these
 BORDERLINE = Echo(range=2600, amp=990, width=18)
@@ -443,7 +471,9 @@ def reconfig_steps(build, base):
 def build_reconfig_b2b(name, build, seed):
     """The head under test changes geometry, thresholds, tables, kernel and
     mode between frames without blanking while the other head streams."""
-    matrix = Matrix(name, build, seed, interval=RECONFIG_INTERVAL)
+    interval = max(RECONFIG_INTERVAL,
+                   build.num_heads * (2 + RECONFIG_NARROWING))
+    matrix = Matrix(name, build, seed, interval=interval)
     scene = matrix.scene
     steps = reconfig_steps(build, scene_config(8, 16, mode=MODE_FLAG))
     matrix.program(steps[0])
@@ -495,6 +525,24 @@ def build_truncate_rows(name, build, seed):
     matrix.send(matrix.grid(following), 1, 4, tight=True)
     scene.frame(matrix.test, matrix.grid(following), tight=True)
     scene.frame(matrix.test, matrix.grid(following), tight=True)
+
+    # The same cuts after the geometry goes back, each frame held until the
+    # one before has published. A flush keeps step with the next frame's
+    # pixels, so a frame cut in row 0 right behind a complete frame would
+    # publish only with the frame after it, and its statistics would go
+    # unread.
+    def arm_back(row):
+        if row == 1:
+            scene.reconfigure(matrix.test, config, following)
+
+    settle = CASE_GAP + flush_time(matrix, following)
+    scene.frame(matrix.test, matrix.grid(following), after_row=arm_back,
+                frame_blank=settle)
+    matrix.send(matrix.grid(config), 0, 5)
+    matrix.gap(settle)
+    matrix.send(matrix.grid(config), 1, 4)
+    matrix.gap(settle)
+    scene.frame(matrix.test, matrix.grid(config))
     return matrix.finish()
 
 
