@@ -138,6 +138,25 @@ Top-level scenes
      - zero admitted records, exact drop counts and drop status
        (``stats_drops``)
      - in the suite
+   * - 16 frames without blanking, each armed with a one-field change, with
+       borderline aggressors at pixel (0, 0) and at the last pixel
+     - every pixel on its own frame's set, ``ARM`` set until its commit
+       (``commit_edge``)
+     - in the suite
+   * - ``ENABLE`` set and cleared by writes placed on the frame-start beat, the
+       beats around it and a line end
+     - the beat sees the write of its own transfer cycle (``enable_edges``)
+     - in the suite
+   * - every abort cause in rows 0 to R, the next frame starting in the next
+       cycle, with and without a flush running
+     - no frame start refused after an abort, commits of a cut frame kept
+       (``abort_restart``)
+     - in the suite
+   * - bursts at ``2 x NUM_HEADS`` in which one head leads and the others
+       complete their windows together
+     - finals and early work at their wait bounds at three and four heads
+       (``final_bound``)
+     - in the suite
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
@@ -160,7 +179,8 @@ Unit testbenches
        alignment
    * - engine
      - scorer arithmetic against an independent implementation, final wait
-       bound, no idle cycle
+       bound, no idle cycle, and in dense runs at three and four heads every
+       head's early and final waits equal to their bounds
    * - egress
      - admission rule, ghost-first drops, last bit, order, reserve
    * - register file
@@ -377,9 +397,8 @@ other heads. ``a_final_wait_bound`` and ``a_early_wait_bound`` check both in
 every run. The cover points only show that a wait came within one cycle of its
 bound, and because they merge over builds, a single-head build (bound 0) hits
 ``cov_final_wait_bound`` in every scene. The runs below reach each bound at
-each head count. Note that no top-level scene brings a final within one cycle
-of its bound at three or four heads, where only the engine unit test does, and
-that no run at all brings early work to its bound at three heads.
+each head count. Note that at four heads only h4_c512_e3_r2 brings a final
+within one cycle of its bound at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -396,9 +415,14 @@ that no run at all brings early work to its bound at three heads.
      - ``latency_in_phase`` (h2_c512_e3_r2, h2_c512_e4_r2), ``b2b_equal``,
        ``isolation``
    * - 3
-     - engine unit test (3 heads, 2 echoes, and 3 echoes aligned)
-     - none
+     - ``final_bound`` (h3_c256_e2_r1), engine unit test (3 heads, 2 echoes;
+       3 echoes aligned; dense at 2 and 3 echoes)
+     - ``final_bound`` (h3_c512_e3_r2), engine unit test (3 heads dense,
+       3 echoes with weights 1, 3, 15 and 2 echoes with weights 1, 15, 3)
    * - 4
-     - engine unit test (4 heads, 1 and 4 echoes)
-     - ``latency_in_phase`` (h4_c512_e3_r2, h4_c512_e4_r2), ``stall_frame``,
-       ``review_abort_load``, engine unit test (4 heads, 3 and 4 echoes)
+     - ``final_bound`` (h4_c512_e3_r2), engine unit test (4 heads, 1 and 4
+       echoes; 3 echoes dense)
+     - ``latency_in_phase`` (h4_c512_e3_r2, h4_c512_e4_r2), ``final_bound``
+       (h4_c512_e3_r2, h4_c512_e4_r2), ``stall_frame``,
+       ``review_abort_load``, engine unit test (4 heads, 3 and 4 echoes;
+       3 echoes dense with weights 1, 3, 7, 15)

@@ -162,3 +162,64 @@ def test_r1_mixed_pixels(name):
     assert not scene.drops
     with pytest.raises(SceneError):
         build_scene(name, FOUR, 1)
+
+
+def pixel_starts(beats):
+    """Cycle of the first beat of every pixel."""
+    starts = []
+    new_pixel = True
+    for beat, cycle in zip(beats, beat_cycles(beats)):
+        if new_pixel:
+            starts.append(cycle)
+        new_pixel = bool(beat.tuser & PIXEL_END)
+    return starts
+
+
+@pytest.fixture
+def small_bound(monkeypatch):
+    monkeypatch.setattr(multihead, "BOUND_ROWS", 8)
+    monkeypatch.setattr(multihead, "BOUND_COLS", 32)
+
+
+@pytest.mark.parametrize("build", [Build(3, 512, 3, 2), Build(4, 512, 4, 2)],
+                         ids=["three", "four"])
+def test_final_bound_bursts_with_a_rotating_leader(build, small_bound):
+    scene = multihead.build_final_bound("final_bound", build, 1)
+    assert scene.sink == "always" and not scene.drops
+    assert all(not line[0] for stats in scene.stats for line in stats[0])
+    fast = 2 * build.num_heads
+    bursts = []
+    for beats in scene.epochs[0].heads:
+        assert set(pixel_sizes(beats)) == {build.echoes}
+        starts = pixel_starts(beats)
+        assert len(starts) == 8 * 32
+        for first in range(0, len(starts), multihead.BURST):
+            burst = starts[first:first + multihead.BURST]
+            assert all(second - first == fast
+                       for first, second in zip(burst, burst[1:]))
+        bursts.append(starts[::multihead.BURST])
+        average = (starts[-multihead.BURST] - starts[0]) / (len(starts) - 8)
+        assert average == pytest.approx(58.6, abs=0.1)
+
+    # One head leads each burst, the others start together behind it.
+    leaders = set()
+    leads = set()
+    for number, firsts in enumerate(zip(*bursts)):
+        leader = firsts.index(min(firsts))
+        others = {cycle for head, cycle in enumerate(firsts)
+                  if head != leader}
+        assert len(others) == 1
+        leaders.add(leader)
+        leads.add(others.pop() - firsts[leader])
+        assert leader == number % build.num_heads
+    assert leaders == set(range(build.num_heads))
+    assert leads <= set(multihead.BOUND_LEADS) and len(leads) >= 8
+
+
+def test_final_bound_one_head_keeps_its_bursts(small_bound):
+    build = Build(1, 512, 3, 2)
+    scene = multihead.build_final_bound("final_bound", build, 1)
+    starts = pixel_starts(scene.epochs[0].heads[0])
+    assert len(starts) == 8 * 32
+    gaps = [second - first for first, second in zip(starts, starts[1:])]
+    assert gaps.count(3) == len(gaps) - len(gaps) // multihead.BURST

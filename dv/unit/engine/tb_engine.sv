@@ -2,7 +2,7 @@
 
 module tb_engine;
 
-  localparam int unsigned SCHEDULER_RUNS = 8;
+  localparam int unsigned SCHEDULER_RUNS = 11;
   localparam int unsigned SCORER_RUNS = 5;
   localparam int unsigned TIMEOUT_NS = 20_000_000;
 
@@ -108,6 +108,46 @@ module tb_engine;
   ) u_sched_aligned_whole (
       .done_o  (scheduler_done[7]),
       .errors_o(scheduler_errors[7])
+  );
+
+  // Dense heads at unequal weights, the largest among them, reach every head's early wait bound
+  tb_engine_scheduler #(
+      .NUM_HEADS(3),
+      .ECHOES(3),
+      .KERNEL_RADIUS(2),
+      .SEED(19),
+      .GAP_MAX(0),
+      .WEIGHTS(16'h0F31),
+      .DENSE(1'b1)
+  ) u_sched_dense (
+      .done_o  (scheduler_done[8]),
+      .errors_o(scheduler_errors[8])
+  );
+
+  tb_engine_scheduler #(
+      .NUM_HEADS(3),
+      .ECHOES(2),
+      .KERNEL_RADIUS(2),
+      .SEED(20),
+      .GAP_MAX(0),
+      .WEIGHTS(16'h03F1),
+      .DENSE(1'b1)
+  ) u_sched_dense_two (
+      .done_o  (scheduler_done[9]),
+      .errors_o(scheduler_errors[9])
+  );
+
+  tb_engine_scheduler #(
+      .NUM_HEADS(4),
+      .ECHOES(3),
+      .KERNEL_RADIUS(2),
+      .SEED(27),
+      .GAP_MAX(0),
+      .WEIGHTS(16'hF731),
+      .DENSE(1'b1)
+  ) u_sched_dense_four (
+      .done_o  (scheduler_done[10]),
+      .errors_o(scheduler_errors[10])
   );
 
   // Scorer builds

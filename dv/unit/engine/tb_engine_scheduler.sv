@@ -12,7 +12,10 @@ module tb_engine_scheduler
     parameter logic            [15:0] WEIGHTS       = 16'h1111,
     // Every head opens its steps in the same cycle with all echoes valid, so the final wait bound
     // must be reached exactly.
-    parameter bit                     ALIGNED       = 1'b0
+    parameter bit                     ALIGNED       = 1'b0,
+    // Every step carries a final and an early job with all echoes valid, and the heads run free. Each
+    // head's early wait must then reach its own bound exactly.
+    parameter bit                     DENSE         = 1'b0
 ) (
     output logic done_o,
     output int   errors_o
@@ -137,7 +140,7 @@ module tb_engine_scheduler
   task automatic random_echoes(output center_word_t [ECHOES-1:0] words);
     logic [ECHOES-1:0] mask;
     do begin
-      for (int unsigned e = 0; e < ECHOES; e++) mask[e] = ALIGNED || chance(70);
+      for (int unsigned e = 0; e < ECHOES; e++) mask[e] = ALIGNED || DENSE || chance(70);
     end while (mask == '0);
     for (int unsigned e = 0; e < ECHOES; e++) begin
       words[e]            = center_word_t'(rnd64());
@@ -147,7 +150,7 @@ module tb_engine_scheduler
 
   task automatic open_step(input int unsigned h, input int cycle);
     int unsigned kind;
-    kind = (KERNEL_RADIUS == 2 && !ALIGNED) ? rnd(10) : 0;
+    kind = (KERNEL_RADIUS == 2 && !ALIGNED && !DENSE) ? rnd(10) : 0;
     if (kind != 9) begin
       final_valid[h] = 1'b1;
       final_job[h]   = random_job();
@@ -206,6 +209,7 @@ module tb_engine_scheduler
   int unsigned                                         busy_cycles = 0;
   int unsigned                                         max_final_wait = 0;
   int unsigned                                         max_early_wait = 0;
+  int unsigned                                         early_wait_peak    [NUM_HEADS];
 
   function automatic int lowest_left(input logic [ECHOES-1:0] valid, input logic [ECHOES-1:0] done);
     for (int unsigned e = 0; e < ECHOES; e++) begin
@@ -330,6 +334,7 @@ module tb_engine_scheduler
           if (k == h || !seen_early_valid[k]) continue;
           early_others[k]++;
           if (early_others[k] > max_early_wait) max_early_wait = early_others[k];
+          if (early_others[k] > early_wait_peak[k]) early_wait_peak[k] = early_others[k];
           if (early_others[k] > early_wait_max(k)) begin
             fail($sformatf(
                  "head %0d: early waited %0d early cycles of others, bound %0d",
@@ -456,19 +461,20 @@ module tb_engine_scheduler
     eof_room     = '1;
     final_owner  = -1;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      weight[h]         = WEIGHTS[4*h+:4];
-      steps_done[h]     = 0;
-      steps_to_token[h] = 5 + rnd(16);
-      gap_left[h]       = rnd(GAP_MAX + 1);
-      step_open[h]      = 1'b0;
-      token_pending[h]  = 1'b0;
-      finished[h]       = 1'b0;
-      final_started[h]  = 1'b1;
-      final_since[h]    = 0;
-      final_issued[h]   = '0;
-      early_issued[h]   = '0;
-      early_second[h]   = 1'b0;
-      early_others[h]   = 0;
+      weight[h]          = WEIGHTS[4*h+:4];
+      steps_done[h]      = 0;
+      steps_to_token[h]  = 5 + rnd(16);
+      gap_left[h]        = rnd(GAP_MAX + 1);
+      step_open[h]       = 1'b0;
+      token_pending[h]   = 1'b0;
+      finished[h]        = 1'b0;
+      final_started[h]   = 1'b1;
+      final_since[h]     = 0;
+      final_issued[h]    = '0;
+      early_issued[h]    = '0;
+      early_second[h]    = 1'b0;
+      early_others[h]    = 0;
+      early_wait_peak[h] = 0;
     end
     seen_final_valid = '0;
     seen_early_valid = '0;
@@ -509,20 +515,37 @@ module tb_engine_scheduler
 
     if (!all_finished()) fail("former models did not finish");
     if (busy_cycles == 0) fail("no cycle with work");
-    if (ALIGNED && max_final_wait != FINAL_WAIT_MAX) begin
+    if ((ALIGNED || DENSE) && max_final_wait != FINAL_WAIT_MAX) begin
       fail($sformatf(
-           "aligned heads: longest final wait %0d, expected exactly %0d",
+           "aligned or dense heads: longest final wait %0d, expected exactly %0d",
            max_final_wait,
            FINAL_WAIT_MAX
            ));
     end
 
-    $display("scheduler N%0d E%0d R%0d gap %0d aligned %0d:", NUM_HEADS, ECHOES, KERNEL_RADIUS,
-             GAP_MAX, ALIGNED);
+    for (int unsigned h = 0; h < NUM_HEADS && DENSE && KERNEL_RADIUS == 2; h++) begin
+      if (early_wait_peak[h] != early_wait_max(h)) begin
+        fail($sformatf(
+             "dense heads: head %0d longest early wait %0d, expected exactly %0d",
+             h,
+             early_wait_peak[h],
+             early_wait_max(
+                 h
+             )
+             ));
+      end
+    end
+
+    $display("scheduler N%0d E%0d R%0d gap %0d aligned %0d dense %0d:", NUM_HEADS, ECHOES,
+             KERNEL_RADIUS, GAP_MAX, ALIGNED, DENSE);
     $display("  %0d finals, %0d earlies, %0d tokens, %0d phases in %0d busy cycles", finals_done,
              earlies_done, tokens_done, phases_issued, busy_cycles);
     $display("  final wait max %0d (bound %0d), early wait max %0d, %0d errors", max_final_wait,
              FINAL_WAIT_MAX, max_early_wait, errors);
+    for (int unsigned h = 0; h < NUM_HEADS && KERNEL_RADIUS == 2; h++) begin
+      $display("  head %0d weight %0d: early wait max %0d (bound %0d)", h, weight[h],
+               early_wait_peak[h], early_wait_max(h));
+    end
     errors_o = errors;
     done_o   = 1'b1;
   end

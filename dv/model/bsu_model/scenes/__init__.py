@@ -29,6 +29,7 @@ SCENES = {
     "stall_frame": multihead.build_stall_frame,
     "r1_mixed": multihead.build_r1_mixed,
     "r1_mixed_half": partial(multihead.build_r1_mixed, sink_percent=50),
+    "final_bound": multihead.build_final_bound,
     "review_commit_rewind": review.build_review_commit_rewind,
     "review_abort_load": review.build_review_abort_load,
     "review_after_complete": review.build_review_after_complete,

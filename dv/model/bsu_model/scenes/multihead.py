@@ -4,7 +4,7 @@ import math
 
 from .. import regs
 from ..build import PAGE_RECORDS, RESERVE_PAGES
-from ..fields import RANGE_MAX, Echo
+from ..fields import LINE_END, PIXEL_END, RANGE_MAX, Echo
 from ..scene import SceneError
 from .builder import SceneBuilder, pixel_interval, scene_config
 from .physical import physical_frame
@@ -241,4 +241,55 @@ def build_r1_mixed(name, build, seed, sink_percent=None):
             grid = physical_frame(rng, build, configs[head])[0]
             scene.frame(head, mixed_echoes(grid, 3),
                         line_blank=rng.choice([0, 5, 30]))
+    return scene.finish()
+
+
+# Pixels per burst, rows and columns of the wait-bound scene
+BURST = 8
+BOUND_ROWS = 16
+BOUND_COLS = 64
+
+# Cycles by which the leading head's burst is ahead of the others, in turn
+BOUND_LEADS = tuple(range(8, 17))
+
+
+def build_final_bound(name, build, seed):
+    """Bursts on every head, one head a little ahead of the others.
+
+    Each head sends its pixels in bursts of eight at 2 x NUM_HEADS cycles
+    (or a beat per cycle where that is slower), which the pixel FIFO
+    absorbs, and idles between bursts to keep the reference rate on
+    average. In each burst one head leads by 8 to 16 cycles and the others
+    start together. While the engine works on the leader's center, the
+    windows of the others complete and their finals queue up, so the last
+    one that the round-robin serves waits close to its bound. The leader and
+    its lead change from burst to burst.
+    """
+    heads = tuple(range(build.num_heads))
+    average = max(REFERENCE_INTERVAL, pixel_interval(build, len(heads)))
+    fast = max(2 * build.num_heads, build.echoes)
+    scene = SceneBuilder(name, build, seed, heads=heads, interval=fast)
+    config = scene_config(BOUND_ROWS, min(BOUND_COLS, build.max_cols))
+    for head in heads:
+        scene.program(head, config)
+    grids = [exact_echoes(physical_frame(scene.rng, build, config)[0],
+                          build.echoes) for _ in heads]
+
+    start = max(stream.no_frame_start_before for stream in scene.streams)
+    pixels = [(row, col) for row in range(config.rows)
+              for col in range(config.cols)]
+    for number, first in enumerate(range(0, len(pixels), BURST)):
+        leader = number % len(heads)
+        lead = BOUND_LEADS[number // len(heads) % len(BOUND_LEADS)]
+        for head in heads:
+            stream = scene.streams[head]
+            begin = start + number * BURST * average
+            if head != leader:
+                begin += lead
+            stream.next_pixel = max(stream.next_pixel, begin)
+            for row, col in pixels[first:first + BURST]:
+                tuser = PIXEL_END | (LINE_END if col == config.cols - 1
+                                     else 0)
+                scene.pixel(head, grids[head][row][col], tuser,
+                            frame_start=(row, col) == (0, 0))
     return scene.finish()
