@@ -774,7 +774,8 @@ Outcomes when requests meet:
   leaves the bit set.
 * A read of a counter or statistic in the cycle it changes returns the old
   value. A clearing write in the cycle of an event leaves the counter at that event's
-  count (1, or for ``DROP_TOTAL`` the records dropped in that cycle).
+  count (1, for ``DISCARDED`` the beats discarded in that cycle, and for
+  ``DROP_TOTAL`` the records dropped in that cycle).
 * Statistics of one frame are published in one cycle. A read sequence that
   spans a publication can mix two frames; software reads ``FRAME_COUNT``
   before and after to detect this.

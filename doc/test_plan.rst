@@ -339,9 +339,10 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
    * - ``cov_partial_pixel_thrown``
      - an abort that throws away valid beats of a partial pixel
      - ``error_matrix``, ``disable_on_beat``, ingress unit test
-   * - ``cov_discard_backlog``
-     - discard pulses that are held back and counted later
-     - ``error_matrix``, ingress unit test
+   * - ``cov_discard_bound``
+     - an abort that discards ECHOES + 1 beats in one cycle (a full pixel and
+       its extra echo)
+     - ingress unit test, register file unit test
    * - ``cov_disable_with_beat``
      - an enable clear in the cycle of a beat of the frame
      - ``disable_on_beat``

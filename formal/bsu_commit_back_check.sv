@@ -109,7 +109,7 @@ module bsu_commit_back_check
       .bank_o            (bank),
       .err_valid_i       (1'b0),
       .err_cause_i       (CAUSE_NONE),
-      .discard_i         (1'b0),
+      .discard_count_i   ('0),
       .ingress_status_i  ('0),
       .pub_valid_i       (1'b0),
       .pub_eof_i         ('0),

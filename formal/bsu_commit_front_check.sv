@@ -44,14 +44,14 @@ module bsu_commit_front_check
     if (!started_q) assume (!rst_ni);
   end
 
-  head_ctrl_t [0:0] ctrl;
-  logic             commit;
-  geom_t      [0:0] geom_next;
-  class_cfg_t [0:0] class_cfg;
-  logic             err_valid;
-  cause_e           err_cause;
-  logic             discard;
-  logic       [1:0] ingress_status;
+  head_ctrl_t [           0:0] ctrl;
+  logic                        commit;
+  geom_t      [           0:0] geom_next;
+  class_cfg_t [           0:0] class_cfg;
+  logic                        err_valid;
+  cause_e                      err_cause;
+  logic       [ECHO_CNT_W-1:0] discard_count;
+  logic       [           1:0] ingress_status;
 
   ingress_beat_t beat;
   logic          beat_valid;
@@ -91,7 +91,7 @@ module bsu_commit_front_check
       .bank_o            (),
       .err_valid_i       (err_valid),
       .err_cause_i       (err_cause),
-      .discard_i         (discard),
+      .discard_count_i   (discard_count),
       .ingress_status_i  (ingress_status),
       .pub_valid_i       (1'b0),
       .pub_eof_i         ('0),
@@ -120,7 +120,7 @@ module bsu_commit_front_check
       .abort_cause_o  (abort_cause),
       .err_valid_o    (err_valid),
       .err_cause_o    (err_cause),
-      .discard_o      (discard),
+      .discard_count_o(discard_count),
       .status_o       (ingress_status)
   );
 

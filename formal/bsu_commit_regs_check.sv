@@ -82,7 +82,7 @@ module bsu_commit_regs_check
       .bank_o            (bank),
       .err_valid_i       ('0),
       .err_cause_i       ('0),
-      .discard_i         ('0),
+      .discard_count_i   ('0),
       .ingress_status_i  ('0),
       .pub_valid_i       (1'b0),
       .pub_eof_i         ('0),

@@ -13,34 +13,31 @@ module bsu_ingress
     parameter int unsigned ECHOES        = 3,
     parameter int unsigned KERNEL_RADIUS = 2
 ) (
-    input  logic                 clk_i,
+    input  logic                           clk_i,
     // The assertions sample the reset in their disable condition.
     // verilator lint_off SYNCASYNCNET
-    input  logic                 rst_ni,
+    input  logic                           rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                 s_axis_tvalid_i,
-    output logic                 s_axis_tready_o,
+    input  logic                           s_axis_tvalid_i,
+    output logic                           s_axis_tready_o,
     // Bit 31 is reserved and ignored.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [31:0] s_axis_tdata_i,
+    input  logic          [          31:0] s_axis_tdata_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [ 2:0] s_axis_tuser_i,
-    input  logic                 enable_i,
-    input  geom_t                geom_next_i,
-    output logic                 commit_o,
-    input  logic                 pixel_room_i,
-    output logic                 beat_valid_o,
-    output ingress_beat_t        beat_o,
-    output logic                 abort_valid_o,
-    output cause_e               abort_cause_o,
-    output logic                 err_valid_o,
-    output cause_e               err_cause_o,
-    output logic                 discard_o,
-    output logic          [ 1:0] status_o
+    input  logic          [           2:0] s_axis_tuser_i,
+    input  logic                           enable_i,
+    input  geom_t                          geom_next_i,
+    output logic                           commit_o,
+    input  logic                           pixel_room_i,
+    output logic                           beat_valid_o,
+    output ingress_beat_t                  beat_o,
+    output logic                           abort_valid_o,
+    output cause_e                         abort_cause_o,
+    output logic                           err_valid_o,
+    output cause_e                         err_cause_o,
+    output logic          [ECHO_CNT_W-1:0] discard_count_o,
+    output logic          [           1:0] status_o
 );
-
-  localparam int unsigned BACKLOG_W = ECHO_CNT_W;
-  localparam int unsigned DISCARD_SUM_W = ECHO_CNT_W + 1;
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -53,61 +50,59 @@ module bsu_ingress
   initial begin
     if (HEAD >= MAX_HEADS) $fatal(1, "HEAD out of range");
     if (ECHOES < 1 || ECHOES > MAX_ECHOES) $fatal(1, "ECHOES out of range");
+    if (MAX_ECHOES + 1 >= 2 ** ECHO_CNT_W) $fatal(1, "ECHO_CNT_W too narrow for a discard count");
   end
 
   // Input register
-  logic                           in_valid_q;
-  echo_t                          in_echo_q;
-  beat_user_t                     in_user_q;
+  logic                        in_valid_q;
+  echo_t                       in_echo_q;
+  beat_user_t                  in_user_q;
 
   // Frame tracking
-  state_e                         state_q;
-  state_e                         state_d;
-  logic       [        ROW_W-1:0] row_q;
-  logic       [        ROW_W-1:0] row_d;
-  logic       [        COL_W-1:0] col_q;
-  logic       [        COL_W-1:0] col_d;
-  logic       [   ECHO_CNT_W-1:0] echo_count_q;
-  logic       [   ECHO_CNT_W-1:0] echo_count_d;
-  logic       [   ECHO_CNT_W-1:0] partial_valid_q;
-  logic       [   ECHO_CNT_W-1:0] partial_valid_d;
-  logic       [        ROW_W-1:0] last_row_q;
-  logic       [        COL_W-1:0] last_col_q;
-  logic       [    BACKLOG_W-1:0] backlog_q;
-  logic       [    BACKLOG_W-1:0] backlog_d;
+  state_e                      state_q;
+  state_e                      state_d;
+  logic       [     ROW_W-1:0] row_q;
+  logic       [     ROW_W-1:0] row_d;
+  logic       [     COL_W-1:0] col_q;
+  logic       [     COL_W-1:0] col_d;
+  logic       [ECHO_CNT_W-1:0] echo_count_q;
+  logic       [ECHO_CNT_W-1:0] echo_count_d;
+  logic       [ECHO_CNT_W-1:0] partial_valid_q;
+  logic       [ECHO_CNT_W-1:0] partial_valid_d;
+  logic       [     ROW_W-1:0] last_row_q;
+  logic       [     COL_W-1:0] last_col_q;
 
   // Beat decode
-  logic                           in_frame;
-  logic                           frame_complete;
-  logic                           frame_start;
-  logic                           pixel_end;
-  logic                           line_end;
-  logic                           frame_beat;
-  logic                           in_scope;
-  logic                           disable_abort;
-  logic                           long_frame;
-  logic       [        ROW_W-1:0] row;
-  logic       [        COL_W-1:0] col;
-  logic       [   ECHO_CNT_W-1:0] echo_count;
-  logic       [   ECHO_CNT_W-1:0] partial_valid;
-  logic                           row_last;
-  logic                           col_last;
-  logic                           extra_echo;
-  logic                           short_line;
-  logic                           long_line;
-  logic                           overflow;
-  logic                           beat_error;
-  logic                           accept;
-  cause_e                         event_cause;
-  logic                           live_discard;
-  logic       [DISCARD_SUM_W-1:0] discard_sum;
-  logic                           event_valid;
-  logic                           discard;
+  logic                        in_frame;
+  logic                        frame_complete;
+  logic                        frame_start;
+  logic                        pixel_end;
+  logic                        line_end;
+  logic                        frame_beat;
+  logic                        in_scope;
+  logic                        disable_abort;
+  logic                        long_frame;
+  logic       [     ROW_W-1:0] row;
+  logic       [     COL_W-1:0] col;
+  logic       [ECHO_CNT_W-1:0] echo_count;
+  logic       [ECHO_CNT_W-1:0] partial_valid;
+  logic                        row_last;
+  logic                        col_last;
+  logic                        extra_echo;
+  logic                        short_line;
+  logic                        long_line;
+  logic                        overflow;
+  logic                        beat_error;
+  logic                        accept;
+  cause_e                      event_cause;
+  logic                        live_discard;
+  logic       [ECHO_CNT_W-1:0] discard_count;
+  logic                        event_valid;
 
   // Counter pulses
-  logic                           err_valid_q;
-  cause_e                         err_cause_q;
-  logic                           discard_q;
+  logic                        err_valid_q;
+  cause_e                      err_cause_q;
+  logic       [ECHO_CNT_W-1:0] discard_count_q;
 
   assign s_axis_tready_o = rst_ni;
 
@@ -235,14 +230,11 @@ module bsu_ingress
     end
   end
 
-  // Discarded valid beats, one pulse each. An abort can throw away several
-  // beats of a partial pixel at once, so we keep a backlog and drain it in
-  // cycles without a discard of their own.
-  assign live_discard = in_valid_q && in_echo_q.valid && !accept;
-  assign discard_sum  = DISCARD_SUM_W'(backlog_q) + DISCARD_SUM_W'(live_discard) +
-                        (abort_valid_o ? DISCARD_SUM_W'(partial_valid_q) : '0);
-  assign discard = (discard_sum != '0);
-  assign backlog_d = BACKLOG_W'(discard_sum - DISCARD_SUM_W'(discard));
+  // Valid beats discarded this cycle. An abort throws away the valid beats of
+  // its partial pixel together with the beat that caused it, so one cycle can
+  // count up to ECHOES + 1.
+  assign live_discard  = in_valid_q && in_echo_q.valid && !accept;
+  assign discard_count = ECHO_CNT_W'(live_discard) + (abort_valid_o ? partial_valid_q : '0);
 
   // The counters sit in the register file, so we register their pulses to keep
   // the counter updates off the framing path.
@@ -250,17 +242,17 @@ module bsu_ingress
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_cause_q <= CAUSE_NONE;
-      discard_q   <= 1'b0;
+      discard_count_q <= '0;
     end else begin
       err_valid_q <= event_valid;
       err_cause_q <= event_cause;
-      discard_q   <= discard;
+      discard_count_q <= discard_count;
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_cause_o = err_cause_q;
-  assign discard_o   = discard_q;
+  assign discard_count_o = discard_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,14 +263,12 @@ module bsu_ingress
       partial_valid_q <= '0;
       last_row_q      <= '0;
       last_col_q      <= '0;
-      backlog_q       <= '0;
     end else begin
       state_q         <= state_d;
       row_q           <= row_d;
       col_q           <= col_d;
       echo_count_q    <= echo_count_d;
       partial_valid_q <= partial_valid_d;
-      backlog_q       <= backlog_d;
       if (commit_o) begin
         last_row_q <= ROW_W'(geom_next_i.rows - COUNT_W'(1));
         last_col_q <= COL_W'(geom_next_i.cols - COUNT_W'(1));
@@ -300,7 +290,8 @@ module bsu_ingress
   `BSU_ASSERT(a_abort_beat_cause,
               (abort_valid_o && beat_valid_o) |-> (abort_cause_o == CAUSE_TRUNCATED), clk_i, rst_ni)
   `BSU_ASSERT(a_abort_cause, abort_valid_o |-> (abort_cause_o != CAUSE_LONG_FRAME), clk_i, rst_ni)
-  `BSU_ASSERT(a_backlog_bound, backlog_q <= BACKLOG_W'(ECHOES), clk_i, rst_ni)
+  `BSU_ASSERT(a_partial_bound, partial_valid_q <= ECHO_CNT_W'(ECHOES), clk_i, rst_ni)
+  `BSU_ASSERT(a_discard_count_bound, discard_count <= ECHO_CNT_W'(ECHOES + 1), clk_i, rst_ni)
   `BSU_ASSERT(a_cols_range,
               commit_o |-> (int'(geom_next_i.cols) inside {[MIN_COLS : MAX_COLS_LIMIT]}), clk_i,
               rst_ni)
@@ -308,7 +299,7 @@ module bsu_ingress
               commit_o |-> (int'(geom_next_i.rows) inside {[2 * KERNEL_RADIUS + 1 : MAX_ROWS]}),
               clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_beat_known, {beat_valid_o, commit_o}, clk_i, rst_ni)
-  `BSU_ASSERT_KNOWN(a_events_known, {abort_valid_o, event_valid, discard}, clk_i, rst_ni)
+  `BSU_ASSERT_KNOWN(a_events_known, {abort_valid_o, event_valid, discard_count}, clk_i, rst_ni)
   `BSU_ASSERT(a_event_has_cause, event_valid == (event_cause != CAUSE_NONE), clk_i, rst_ni)
 
   if (ECHOES < (1 << ECHO_IDX_W)) begin : g_echo_index_check
@@ -320,7 +311,7 @@ module bsu_ingress
   `BSU_COVER(cov_refused_start, frame_start && !pixel_room_i, clk_i, rst_ni)
   `BSU_COVER(cov_disable_with_beat, disable_abort && in_valid_q, clk_i, rst_ni)
   `BSU_COVER(cov_partial_pixel_thrown, abort_valid_o && (partial_valid_q != '0), clk_i, rst_ni)
-  `BSU_COVER(cov_discard_backlog, live_discard && (backlog_q != '0), clk_i, rst_ni)
+  `BSU_COVER(cov_discard_bound, discard_count == ECHO_CNT_W'(ECHOES + 1), clk_i, rst_ni)
   `BSU_COVER(cov_watch_ended, in_valid_q && frame_complete && !enable_i, clk_i, rst_ni)
   `BSU_COVER(cov_start_line_end, frame_start && in_user_q.line_end, clk_i, rst_ni)
 

@@ -49,7 +49,7 @@ module bsu_regfile
     // Events and status
     input logic   [NUM_HEADS-1:0]                 err_valid_i,
     input cause_e [NUM_HEADS-1:0]                 err_cause_i,
-    input logic   [NUM_HEADS-1:0]                 discard_i,
+    input logic   [NUM_HEADS-1:0][ECHO_CNT_W-1:0] discard_count_i,
     input logic   [NUM_HEADS-1:0][           1:0] ingress_status_i,
     input logic                                   pub_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -76,9 +76,15 @@ module bsu_regfile
   localparam int unsigned IRQ_HEAD_ERROR = 1;
   localparam int unsigned IRQ_EGRESS_DROP = 2;
 
-  localparam logic [APB_DATA_W-1:0] PARAMS_VALUE = APB_DATA_W'({
-    COUNT_W'(MAX_COLS), 6'b0, 2'(KERNEL_RADIUS), 1'b0, 3'(ECHOES), 1'b0, 3'(NUM_HEADS)
-  });
+  // PARAMS fields
+  localparam int unsigned PARAMS_HEADS_LSB = 0;
+  localparam int unsigned PARAMS_ECHOES_LSB = 4;
+  localparam int unsigned PARAMS_RADIUS_LSB = 8;
+  localparam int unsigned PARAMS_COLS_LSB = 16;
+
+  localparam logic [APB_DATA_W-1:0] PARAMS_VALUE =
+      (APB_DATA_W'(NUM_HEADS) << PARAMS_HEADS_LSB) | (APB_DATA_W'(ECHOES) << PARAMS_ECHOES_LSB) |
+      (APB_DATA_W'(KERNEL_RADIUS) << PARAMS_RADIUS_LSB) | (APB_DATA_W'(MAX_COLS) << PARAMS_COLS_LSB);
 
   logic access;
   logic strobe_full;
@@ -100,8 +106,10 @@ module bsu_regfile
 
   logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_event;
   logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_clear;
-  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_status_d, irq_status_q;
-  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_enable_d, irq_enable_q;
+  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_status_d;
+  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_status_q;
+  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_enable_d;
+  logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_enable_q;
   logic [IRQ_GROUPS-1:0][NUM_HEADS-1:0] irq_write_bits;
   logic irq_q;
 
@@ -161,6 +169,7 @@ module bsu_regfile
     bsu_regfile_head #(
         .NUM_HEADS    (NUM_HEADS),
         .MAX_COLS     (MAX_COLS),
+        .ECHOES       (ECHOES),
         .KERNEL_RADIUS(KERNEL_RADIUS)
     ) u_head (
         .clk_i             (clk_i),
@@ -181,7 +190,7 @@ module bsu_regfile
         .bank_o            (bank_o[h]),
         .err_valid_i       (err_valid_i[h]),
         .err_cause_i       (err_cause_i[h]),
-        .discard_i         (discard_i[h]),
+        .discard_count_i   (discard_count_i[h]),
         .status_i          (ingress_status_i[h]),
         .publish_i         (irq_event[IRQ_FRAME_DONE][h]),
         .publish_cause_i   (pub_eof_i.cause),

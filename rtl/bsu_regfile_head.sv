@@ -11,6 +11,7 @@ module bsu_regfile_head
 #(
     parameter  int unsigned NUM_HEADS     = 2,
     parameter  int unsigned MAX_COLS      = 512,
+    parameter  int unsigned ECHOES        = 3,
     parameter  int unsigned KERNEL_RADIUS = 2,
     localparam int unsigned WORD_W        = 6
 ) (
@@ -41,7 +42,7 @@ module bsu_regfile_head
     // Events and status
     input logic                          err_valid_i,
     input cause_e                        err_cause_i,
-    input logic                          discard_i,
+    input logic         [ECHO_CNT_W-1:0] discard_count_i,
     input logic         [           1:0] status_i,
     input logic                          publish_i,
     input cause_e                        publish_cause_i,
@@ -63,6 +64,7 @@ module bsu_regfile_head
   localparam int unsigned TOTAL_W = 32;
   localparam int unsigned DROP_LOW_W = 8;
   localparam int unsigned FRAME_COUNT_W = 16;
+  localparam int unsigned DISCARD_MAX = ECHOES + 1;
 
   // Word offsets of the head block
   localparam int unsigned CTRL = 'h00 / 4;
@@ -93,6 +95,12 @@ module bsu_regfile_head
   localparam int unsigned ST_DROP_PIXEL = 'hDC / 4;
   localparam int unsigned ST_DROP_ABORT = 'hE0 / 4;
   localparam int unsigned ERR_EXTRA_ECHO = 'hE4 / 4;
+
+  // Fields that do not start at bit 0
+  localparam int unsigned GEOMETRY_ROWS_LSB = 16;
+  localparam int unsigned SATURATION_WIDTH_LSB = 16;
+  localparam int unsigned ITABLE_ODD_LSB = 16;
+  localparam int unsigned MODE_W = $bits(mode_e);
 
   // Reset configuration
   localparam head_ctrl_t RESET_CTRL = '{
@@ -132,19 +140,27 @@ module bsu_regfile_head
   localparam logic [WORDS-1:0] MAPPED = CONFIG_MAP | COEF_MAP | ITABLE_MAP | STAT_MAP | ERROR_MAP;
   localparam logic [WORDS-1:0] READ_ONLY = word_range(STATUS, 1) | STAT_MAP;
 
-  head_ctrl_t ctrl_d, ctrl_q;
-  logic arm_set, arm_q;
-  class_cfg_t shadow_class_d, shadow_class_q;
-  bank_cfg_t shadow_bank_d, shadow_bank_q;
+  head_ctrl_t ctrl_d;
+  head_ctrl_t ctrl_q;
+  logic arm_set;
+  logic arm_q;
+  class_cfg_t shadow_class_d;
+  class_cfg_t shadow_class_q;
+  bank_cfg_t shadow_bank_d;
+  bank_cfg_t shadow_bank_q;
   class_cfg_t committed_class_q;
   bank_cfg_t committed_bank_q;
   bank_cfg_t [1:0] bank_q;
   logic commit_take;
 
-  logic [ERROR_COUNTERS-1:0][ERROR_COUNT_W-1:0] error_count_d, error_count_q;
+  logic [ERROR_COUNTERS-1:0][ERROR_COUNT_W-1:0] error_count_d;
+  logic [ERROR_COUNTERS-1:0][ERROR_COUNT_W-1:0] error_count_q;
   logic [ERROR_COUNTERS-1:0] error_hit;
-  logic [TOTAL_W-1:0] discarded_d, discarded_q;
-  logic [TOTAL_W-1:0] drop_total_d, drop_total_q;
+  logic [TOTAL_W-1:0] discarded_d;
+  logic [TOTAL_W-1:0] discarded_q;
+  logic [TOTAL_W:0] discarded_sum;
+  logic [TOTAL_W-1:0] drop_total_d;
+  logic [TOTAL_W-1:0] drop_total_q;
   logic [DROP_LOW_W:0] drop_low_sum;
   logic [TOTAL_W-DROP_LOW_W-1:0] drop_high_next;
   logic drop_high_full;
@@ -167,7 +183,7 @@ module bsu_regfile_head
   logic [COUNT_W-1:0] write_rows;
 
   assign write_cols = wdata_i[COUNT_W-1:0];
-  assign write_rows = wdata_i[16+:COUNT_W];
+  assign write_rows = wdata_i[GEOMETRY_ROWS_LSB+:COUNT_W];
 
   // Range checks
   always_comb begin
@@ -179,7 +195,7 @@ module bsu_regfile_head
         in_range = (write_cols >= COUNT_W'(MIN_COLS)) && (write_cols <= COUNT_W'(MAX_COLS)) &&
             (write_rows >= COUNT_W'(MIN_ROWS)) && (write_rows <= COUNT_W'(MAX_ROWS));
       end
-      WORD_W'(MODE): in_range = wdata_i[1:0] <= MODE_REMOVE;
+      WORD_W'(MODE): in_range = wdata_i[MODE_W-1:0] <= MODE_REMOVE;
       WORD_W'(W_SHIFT): in_range = wdata_i[WSHIFT_W-1:0] <= WSHIFT_W'(MAX_W_SHIFT);
       default: in_range = 1'b1;
     endcase
@@ -205,10 +221,10 @@ module bsu_regfile_head
     read_word[DROP_TOTAL] = drop_total_q;
     read_word[DISCARDED] = discarded_q;
     read_word[GEOMETRY][COUNT_W-1:0] = shadow_bank_q.geom.cols;
-    read_word[GEOMETRY][16+:COUNT_W] = shadow_bank_q.geom.rows;
+    read_word[GEOMETRY][GEOMETRY_ROWS_LSB+:COUNT_W] = shadow_bank_q.geom.rows;
     read_word[MODE] = APB_DATA_W'(shadow_bank_q.mode);
     read_word[SATURATION][AMP_W-1:0] = shadow_class_q.amp_sat;
-    read_word[SATURATION][16+:WIDTH_W] = shadow_class_q.width_sat;
+    read_word[SATURATION][SATURATION_WIDTH_LSB+:WIDTH_W] = shadow_class_q.width_sat;
     read_word[T_MIN] = APB_DATA_W'(shadow_bank_q.t_min);
     read_word[MARGIN] = APB_DATA_W'(shadow_bank_q.margin);
     read_word[RANGE_GATE] = APB_DATA_W'(shadow_bank_q.range_gate);
@@ -217,7 +233,7 @@ module bsu_regfile_head
     for (int unsigned i = 0; i < WTABLE_WORDS; i++) read_word[WTABLE0+i] = wtable_words[i];
     for (int unsigned i = 0; i < ITABLE_WORDS; i++) begin
       read_word[ITABLE0+i][INTENSITY_W-1:0] = shadow_class_q.itable[2*i];
-      read_word[ITABLE0+i][16+:INTENSITY_W] = shadow_class_q.itable[2*i+1];
+      read_word[ITABLE0+i][ITABLE_ODD_LSB+:INTENSITY_W] = shadow_class_q.itable[2*i+1];
     end
     read_word[FRAME_COUNT] = APB_DATA_W'({last_cause_q, last_aborted_q, frame_count_q});
     read_word[ST_ECHOES_IN] = APB_DATA_W'(stats_q.echoes_in);
@@ -250,10 +266,10 @@ module bsu_regfile_head
       shadow_bank_d.geom.cols = write_cols;
       shadow_bank_d.geom.rows = write_rows;
     end
-    if (write_word[MODE]) shadow_bank_d.mode = mode_e'(wdata_i[1:0]);
+    if (write_word[MODE]) shadow_bank_d.mode = mode_e'(wdata_i[MODE_W-1:0]);
     if (write_word[SATURATION]) begin
       shadow_class_d.amp_sat   = wdata_i[AMP_W-1:0];
-      shadow_class_d.width_sat = wdata_i[16+:WIDTH_W];
+      shadow_class_d.width_sat = wdata_i[SATURATION_WIDTH_LSB+:WIDTH_W];
     end
     if (write_word[T_MIN]) shadow_bank_d.t_min = wdata_i[TMIN_W-1:0];
     if (write_word[MARGIN]) shadow_bank_d.margin = wdata_i[MARGIN_W-1:0];
@@ -269,7 +285,7 @@ module bsu_regfile_head
     for (int unsigned i = 0; i < ITABLE_WORDS; i++) begin
       if (write_word[ITABLE0+i]) begin
         shadow_class_d.itable[2*i]   = wdata_i[INTENSITY_W-1:0];
-        shadow_class_d.itable[2*i+1] = wdata_i[16+:INTENSITY_W];
+        shadow_class_d.itable[2*i+1] = wdata_i[ITABLE_ODD_LSB+:INTENSITY_W];
       end
     end
   end
@@ -330,7 +346,9 @@ module bsu_regfile_head
 
   // Event counters
   // A clearing write in the cycle of an event restarts the count from that
-  // event rather than from zero.
+  // event rather than from zero. DISCARDED takes the whole count of its cycle.
+  assign discarded_sum = {1'b0, discarded_q} + (TOTAL_W + 1)'(discard_count_i);
+
   always_comb begin
     for (int unsigned i = 0; i < ERROR_COUNTERS; i++) begin
       error_hit[i] = err_valid_i && (err_cause_i == cause_e'(i + 1));
@@ -344,11 +362,11 @@ module bsu_regfile_head
     end
 
     if (write_word[DISCARDED]) begin
-      discarded_d = TOTAL_W'(discard_i);
-    end else if (discard_i && (discarded_q != '1)) begin
-      discarded_d = discarded_q + 1'b1;
+      discarded_d = TOTAL_W'(discard_count_i);
+    end else if (discarded_sum[TOTAL_W]) begin
+      discarded_d = '1;
     end else begin
-      discarded_d = discarded_q;
+      discarded_d = discarded_sum[TOTAL_W-1:0];
     end
 
     if (write_word[DROP_TOTAL]) begin
@@ -406,6 +424,7 @@ module bsu_regfile_head
   // Saturating counters
   `BSU_ASSERT(a_discarded_no_wrap,
       !write_word[DISCARDED] |=> (discarded_q >= $past(discarded_q)), clk_i, rst_ni)
+  `BSU_ASSERT(a_discard_count_bound, discard_count_i <= ECHO_CNT_W'(DISCARD_MAX), clk_i, rst_ni)
   `BSU_ASSERT(a_drop_total_no_wrap,
       !write_word[DROP_TOTAL] |=> (drop_total_q >= $past(drop_total_q)), clk_i, rst_ni)
 

@@ -88,7 +88,7 @@ module bsu_top
   bank_cfg_t    [NUM_HEADS-1:0][           1:0]            bank_cfg;
   logic         [NUM_HEADS-1:0]                            err_valid;
   cause_e       [NUM_HEADS-1:0]                            err_cause;
-  logic         [NUM_HEADS-1:0]                            discard;
+  logic         [NUM_HEADS-1:0][ECHO_CNT_W-1:0]            discard_count;
   logic         [NUM_HEADS-1:0][           1:0]            ingress_status;
   logic                                                    pub_valid;
   eof_t                                                    pub_eof;
@@ -161,7 +161,7 @@ module bsu_top
         .abort_cause_o  (abort_cause),
         .err_valid_o    (err_valid[h]),
         .err_cause_o    (err_cause[h]),
-        .discard_o      (discard[h]),
+        .discard_count_o(discard_count[h]),
         .status_o       (ingress_status[h])
     );
 
@@ -386,7 +386,7 @@ module bsu_top
       .bank_o            (bank_cfg),
       .err_valid_i       (err_valid),
       .err_cause_i       (err_cause),
-      .discard_i         (discard),
+      .discard_count_i   (discard_count),
       .ingress_status_i  (ingress_status),
       .pub_valid_i       (pub_valid),
       .pub_eof_i         (pub_eof),

@@ -31,42 +31,47 @@ module tb_ingress;
   localparam geom_t GEOM_B = '{rows: COUNT_W'(6), cols: COUNT_W'(20)};
 
   // Clock, reset and the head stream
-  logic                       clk = 1'b0;
-  logic                       rst_raw_n = 1'b1;
-  logic                       rst_n;
-  logic                       s_tvalid = 1'b0;
-  logic                       s_tready;
-  logic          [      31:0] s_tdata = '0;
-  logic          [       2:0] s_tuser = '0;
+  logic                           clk = 1'b0;
+  logic                           rst_raw_n = 1'b1;
+  logic                           rst_n;
+  logic                           s_tvalid = 1'b0;
+  logic                           s_tready;
+  logic          [          31:0] s_tdata = '0;
+  logic          [           2:0] s_tuser = '0;
 
   // Register file stand-in
-  logic                       enable = 1'b0;
-  logic                       arm_request = 1'b0;
-  logic                       armed;
-  class_cfg_t                 reset_cfg;
-  class_cfg_t                 shadow_cfg;
-  geom_t                      shadow_geom = GEOM_A;
-  class_cfg_t                 committed_cfg;
-  geom_t                      committed_geom;
-  geom_t                      geom_next;
+  logic                           enable = 1'b0;
+  logic                           arm_request = 1'b0;
+  logic                           armed;
+  class_cfg_t                     reset_cfg;
+  class_cfg_t                     shadow_cfg;
+  geom_t                          shadow_geom = GEOM_A;
+  class_cfg_t                     committed_cfg;
+  geom_t                          committed_geom;
+  geom_t                          geom_next;
 
   // Between the units
-  logic                       commit;
-  logic                       pixel_room;
-  logic                       beat_valid;
-  ingress_beat_t              beat;
-  logic                       abort_valid;
-  cause_e                     abort_cause;
-  logic                       err_valid;
-  cause_e                     err_cause;
-  logic                       discard;
-  logic          [       1:0] status;
-  logic                       pix_valid;
-  logic                       pix_ready;
-  pixel_hdr_t                 pix_hdr;
-  center_word_t  [ECHOES-1:0] pix_echoes;
+  logic                           commit;
+  logic                           pixel_room;
+  logic                           beat_valid;
+  ingress_beat_t                  beat;
+  logic                           abort_valid;
+  cause_e                         abort_cause;
+  logic                           err_valid;
+  cause_e                         err_cause;
+  logic          [ECHO_CNT_W-1:0] discard_count;
+  logic          [           1:0] status;
+  logic                           pix_valid;
+  logic                           pix_ready;
+  pixel_hdr_t                     pix_hdr;
+  center_word_t  [    ECHOES-1:0] pix_echoes;
 
   always #5 clk = ~clk;
+
+  // Cycle number, read at a falling edge or before the rising edge that ends the cycle
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   bsu_reset_sync u_reset_sync (
       .clk_i (clk),
@@ -95,7 +100,7 @@ module tb_ingress;
       .abort_cause_o  (abort_cause),
       .err_valid_o    (err_valid),
       .err_cause_o    (err_cause),
-      .discard_o      (discard),
+      .discard_count_o(discard_count),
       .status_o       (status)
   );
 
@@ -148,6 +153,7 @@ module tb_ingress;
   entry_t       expected_entries      [$];
   cause_e       expected_errors       [$];
   int unsigned  expected_discards = 0;
+  int unsigned  expected_discard_at   [int unsigned];
   int unsigned  expected_commits = 0;
   int unsigned  seen_discards = 0;
   int unsigned  seen_commits = 0;
@@ -167,6 +173,7 @@ module tb_ingress;
   logic         model_stalled;
   int unsigned  model_fifo_level;
   logic         model_pending;
+  int unsigned  model_event_cycle;
 
   function automatic string entry_text(entry_t e);
     string text;
@@ -226,10 +233,21 @@ module tb_ingress;
     return count;
   endfunction
 
+  // Discards are counted in the event cycle of the beat or of the enable clear
+  function automatic void model_discard(int unsigned count);
+    if (count == 0) return;
+    expected_discards += count;
+    if (expected_discard_at.exists(model_event_cycle)) begin
+      expected_discard_at[model_event_cycle] += count;
+    end else begin
+      expected_discard_at[model_event_cycle] = count;
+    end
+  endfunction
+
   // Abort of the frame in progress: its partial pixel is thrown away
   function automatic void model_abort(cause_e cause);
     entry_t e = '0;
-    expected_discards += valid_count(model_beats);
+    model_discard(valid_count(model_beats));
     model_beats.delete();
     model_pixel_start = 1'b0;
     e.hdr.abort_valid = 1'b1;
@@ -300,14 +318,14 @@ module tb_ingress;
       // A frame start outranks the line checks, and without room it is refused
       if (!model_room()) begin
         expected_errors.push_back(CAUSE_OVERFLOW);
-        expected_discards += echo.valid;
+        model_discard(int'(echo.valid));
         if (model_state == MODEL_FRAME) model_abort(CAUSE_OVERFLOW);
         model_state = MODEL_DISCARD;
         return;
       end
       if (model_state == MODEL_FRAME) begin
         expected_errors.push_back(CAUSE_TRUNCATED);
-        expected_discards += valid_count(model_beats);
+        model_discard(valid_count(model_beats));
       end
       if (model_armed) begin
         model_cfg   = shadow_cfg;
@@ -333,7 +351,7 @@ module tb_ingress;
       else if (user.pixel_end && !model_room()) cause = CAUSE_OVERFLOW;
       if (cause != CAUSE_NONE) begin
         expected_errors.push_back(cause);
-        expected_discards += echo.valid;
+        model_discard(int'(echo.valid));
         model_abort(cause);
         model_state = MODEL_DISCARD;
       end else begin
@@ -342,7 +360,7 @@ module tb_ingress;
       return;
     end
     // Outside a frame
-    expected_discards += echo.valid;
+    model_discard(int'(echo.valid));
     if (model_state == MODEL_COMPLETE) begin
       if (user.frame_start || !model_enable) begin
         model_state = MODEL_IDLE;
@@ -390,16 +408,31 @@ module tb_ingress;
         if (err_cause !== want) fail($sformatf("error cause %0d, want %0d", err_cause, want));
       end
     end
-    if (rst_n && discard) seen_discards++;
+    if (rst_n) seen_discards += int'(discard_count);
     if (rst_n && commit) begin
       seen_commits++;
       if (!(beat_valid && beat.frame_start)) fail("commit without a frame-start beat");
     end
   end
 
+  // Every cycle's discards arrive together in their event cycle
+  always @(posedge clk) begin
+    automatic int unsigned want = 0;
+    if (expected_discard_at.exists(cycle)) begin
+      want = expected_discard_at[cycle];
+      expected_discard_at.delete(cycle);
+    end
+    if (rst_n && (discard_count !== ECHO_CNT_W'(want))) begin
+      fail($sformatf("cycle %0d: %0d discards, want %0d", cycle, discard_count, want));
+    end else if (!rst_n && want != 0) begin
+      fail($sformatf("cycle %0d: %0d discards expected in reset", cycle, want));
+    end
+  end
+
   // Outputs settle to their reset values by the falling edge
   always @(negedge clk) begin
-    if (!rst_n && (s_tready || err_valid || discard || commit || beat_valid || pix_valid)) begin
+    if (!rst_n && (s_tready || err_valid || discard_count != '0 || commit || beat_valid || pix_valid))
+    begin
       fail("activity in reset");
     end
   end
@@ -442,6 +475,7 @@ module tb_ingress;
 
   task automatic send_beat(echo_t echo, logic pixel_end, logic line_end, logic frame_start);
     beat_user_t user = '{frame_start: frame_start, line_end: line_end, pixel_end: pixel_end};
+    model_event_cycle = cycle + 2;
     model_beat(echo, user);
     s_tvalid = 1'b1;
     s_tdata  = {1'($urandom_range(1)), echo};
@@ -474,6 +508,8 @@ module tb_ingress;
 
   task automatic set_enable(logic value);
     idle(3);
+    // The enable stands in for the register, so its clear is seen in this cycle
+    model_event_cycle = cycle + 1;
     model_set_enable(value);
     enable = value;
     idle(2);
@@ -620,6 +656,16 @@ module tb_ingress;
     send_frame(GEOM_A);
     check("frame after disable");
 
+    // A full pixel and an extra echo: the error beat and the pixel's beats are
+    // discarded in one cycle, alone and then followed by a beat every cycle
+    for (int i = 0; i <= ECHOES; i++) send_beat(hot_echo, 1'b0, 1'b0, i == 0);
+    check("abort discards in one cycle");
+    for (int i = 0; i <= ECHOES; i++) send_beat(hot_echo, 1'b0, 1'b0, i == 0);
+    repeat (95) send_beat(hot_echo, 1'b0, 1'b0, 1'b0);
+    check("abort discards among back-to-back beats");
+    send_frame(GEOM_A);
+    check("frame after the discard run");
+
     // Extra echo
     send_pixels(GEOM_A, 0, 7);
     for (int i = 0; i <= ECHOES; i++) send_beat(hot_echo, i == ECHOES, 1'b0, 1'b0);
@@ -727,6 +773,7 @@ module tb_ingress;
     rst_raw_n = 1'b1;
     do @(negedge clk); while (!s_tready);
     // The beat on the bus is taken at the next edge
+    model_event_cycle = cycle + 2;
     model_beat(hot_echo, start_user);
     @(negedge clk);
     s_tvalid = 1'b0;

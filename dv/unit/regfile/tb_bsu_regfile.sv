@@ -89,7 +89,7 @@ module tb_bsu_regfile
     logic [NUM_HEADS-1:0]                 bank_load_parity;
     logic [NUM_HEADS-1:0]                 err_valid;
     cause_e [NUM_HEADS-1:0]               err_cause;
-    logic [NUM_HEADS-1:0]                 discard;
+    logic [NUM_HEADS-1:0][ECHO_CNT_W-1:0] discard_count;
     logic                                 pub_valid;
     eof_t                                 pub_eof;
     logic [NUM_HEADS-1:0]                 drop_valid;
@@ -170,6 +170,7 @@ module tb_bsu_regfile
 
   events_t ev = '0;
   events_t meet = '0;
+  events_t in_ev;
   logic [NUM_HEADS-1:0][1:0] ingress_status = '0;
 
   head_ctrl_t [NUM_HEADS-1:0] ctrl;
@@ -178,6 +179,57 @@ module tb_bsu_regfile
   bank_cfg_t [NUM_HEADS-1:0][1:0] bank;
 
   always #5 clk = ~clk;
+
+  // Cycle number, read at a falling edge or before the rising edge that ends the cycle
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ingress of head 0, in front of the register file for the discard timing test
+  logic front_on = 1'b0;
+  logic front_tvalid = 1'b0;
+  logic [31:0] front_tdata = '0;
+  logic [2:0] front_tuser = '0;
+  logic front_commit;
+  logic front_err_valid;
+  cause_e front_err_cause;
+  logic [ECHO_CNT_W-1:0] front_discard_count;
+
+  bsu_ingress #(
+      .HEAD         (0),
+      .ECHOES       (ECHOES),
+      .KERNEL_RADIUS(KERNEL_RADIUS)
+  ) u_front (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axis_tvalid_i(front_tvalid),
+      .s_axis_tready_o(),
+      .s_axis_tdata_i (front_tdata),
+      .s_axis_tuser_i (front_tuser),
+      .enable_i       (ctrl[0].enable),
+      .geom_next_i    (geom_next[0]),
+      .commit_o       (front_commit),
+      .pixel_room_i   (1'b1),
+      .beat_valid_o   (),
+      .beat_o         (),
+      .abort_valid_o  (),
+      .abort_cause_o  (),
+      .err_valid_o    (front_err_valid),
+      .err_cause_o    (front_err_cause),
+      .discard_count_o(front_discard_count),
+      .status_o       ()
+  );
+
+  // Events as the register file sees them
+  always_comb begin
+    in_ev = ev;
+    if (front_on) begin
+      in_ev.commit[0] = front_commit;
+      in_ev.err_valid[0] = front_err_valid;
+      in_ev.err_cause[0] = front_err_cause;
+      in_ev.discard_count[0] = front_discard_count;
+    end
+  end
 
   bsu_regfile #(
       .NUM_HEADS    (NUM_HEADS),
@@ -199,20 +251,20 @@ module tb_bsu_regfile
       .pslverr_o         (pslverr),
       .irq_o             (irq),
       .ctrl_o            (ctrl),
-      .commit_i          (ev.commit),
+      .commit_i          (in_ev.commit),
       .geom_next_o       (geom_next),
       .class_cfg_o       (class_cfg),
-      .bank_load_i       (ev.bank_load),
-      .bank_load_parity_i(ev.bank_load_parity),
+      .bank_load_i       (in_ev.bank_load),
+      .bank_load_parity_i(in_ev.bank_load_parity),
       .bank_o            (bank),
-      .err_valid_i       (ev.err_valid),
-      .err_cause_i       (ev.err_cause),
-      .discard_i         (ev.discard),
+      .err_valid_i       (in_ev.err_valid),
+      .err_cause_i       (in_ev.err_cause),
+      .discard_count_i   (in_ev.discard_count),
       .ingress_status_i  (ingress_status),
-      .pub_valid_i       (ev.pub_valid),
-      .pub_eof_i         (ev.pub_eof),
-      .drop_valid_i      (ev.drop_valid),
-      .drop_records_i    (ev.drop_records)
+      .pub_valid_i       (in_ev.pub_valid),
+      .pub_eof_i         (in_ev.pub_eof),
+      .drop_valid_i      (in_ev.drop_valid),
+      .drop_records_i    (in_ev.drop_records)
   );
 
   int errors = 0;
@@ -532,31 +584,33 @@ module tb_bsu_regfile
 
     irq_event = '0;
     for (int h = 0; h < NUM_HEADS; h++) begin
-      if (ev.commit[h] && old_arm[h]) m_committed[h] = old_word[h];
-      m_arm[h] = (old_arm[h] && !ev.commit[h]) || arm_set[h];
-      if (ev.bank_load[h]) m_bank[h][ev.bank_load_parity[h]] = old_committed[h];
+      if (in_ev.commit[h] && old_arm[h]) m_committed[h] = old_word[h];
+      m_arm[h] = (old_arm[h] && !in_ev.commit[h]) || arm_set[h];
+      if (in_ev.bank_load[h]) m_bank[h][in_ev.bank_load_parity[h]] = old_committed[h];
 
       for (int c = 0; c < CAUSES; c++) begin
         bit hit;
-        hit = ev.err_valid[h] && (int'(ev.err_cause[h]) == c + 1);
+        hit = in_ev.err_valid[h] && (int'(in_ev.err_cause[h]) == c + 1);
         if (clear_error[h][c]) m_error[h][c] = 16'(hit);
         else if (hit && m_error[h][c] != 16'hFFFF) m_error[h][c] = m_error[h][c] + 1;
       end
-      if (ev.err_valid[h] && ev.err_cause[h] != CAUSE_DISABLE) irq_event[4+h] = 1'b1;
+      if (in_ev.err_valid[h] && in_ev.err_cause[h] != CAUSE_DISABLE) irq_event[4+h] = 1'b1;
 
-      if (clear_discarded[h]) m_discarded[h] = 32'(ev.discard[h]);
-      else if (ev.discard[h] && m_discarded[h] != '1) m_discarded[h] = m_discarded[h] + 1;
+      sum = 33'(m_discarded[h]) + 33'(in_ev.discard_count[h]);
+      if (clear_discarded[h]) m_discarded[h] = 32'(in_ev.discard_count[h]);
+      else m_discarded[h] = sum[32] ? '1 : sum[31:0];
 
-      sum = 33'(m_drop_total[h]) + 33'(ev.drop_records[h]);
-      if (clear_drop_total[h]) m_drop_total[h] = ev.drop_valid[h] ? 32'(ev.drop_records[h]) : 0;
-      else if (ev.drop_valid[h]) m_drop_total[h] = sum[32] ? '1 : sum[31:0];
-      if (ev.drop_valid[h]) irq_event[8+h] = 1'b1;
+      sum = 33'(m_drop_total[h]) + 33'(in_ev.drop_records[h]);
+      if (clear_drop_total[h])
+        m_drop_total[h] = in_ev.drop_valid[h] ? 32'(in_ev.drop_records[h]) : 0;
+      else if (in_ev.drop_valid[h]) m_drop_total[h] = sum[32] ? '1 : sum[31:0];
+      if (in_ev.drop_valid[h]) irq_event[8+h] = 1'b1;
 
-      if (ev.pub_valid && int'(ev.pub_eof.head) == h) begin
+      if (in_ev.pub_valid && int'(in_ev.pub_eof.head) == h) begin
         m_frame_count[h][15:0] = m_frame_count[h][15:0] + 1;
-        m_frame_count[h][16] = ev.pub_eof.cause != CAUSE_NONE;
-        m_frame_count[h][19:17] = ev.pub_eof.cause;
-        for (int s = 0; s < STAT_REGS; s++) m_stat[h][s] = stat_field(ev.pub_eof.stats, s);
+        m_frame_count[h][16] = in_ev.pub_eof.cause != CAUSE_NONE;
+        m_frame_count[h][19:17] = in_ev.pub_eof.cause;
+        for (int s = 0; s < STAT_REGS; s++) m_stat[h][s] = stat_field(in_ev.pub_eof.stats, s);
         irq_event[h] = 1'b1;
       end
     end
@@ -821,7 +875,7 @@ module tb_bsu_regfile
 
     // A refused W1C, CLR or W1S has no effect
     e = '0;
-    e.discard[0] = 1'b1;
+    e.discard_count[0] = 1;
     e.drop_valid[0] = 1'b1;
     e.drop_records[0] = 3;
     pulse(e);
@@ -1100,7 +1154,7 @@ module tb_bsu_regfile
       for (int c = 1; c <= CAUSES; c++) read_check(head_addr(h, OFF_ERR_BASE + 4 * c), c + 1);
 
       e = '0;
-      e.discard[h] = 1'b1;
+      e.discard_count[h] = 1;
       repeat (5) pulse(e);
       read_check(head_addr(h, OFF_DISCARDED), 5);
 
@@ -1116,17 +1170,28 @@ module tb_bsu_regfile
 
       // A read in the cycle of an event returns the old count
       e = '0;
-      e.discard[h] = 1'b1;
+      e.discard_count[h] = 1;
       meet = e;
       read_check(head_addr(h, OFF_DISCARDED), 5);
       read_check(head_addr(h, OFF_DISCARDED), 6);
 
+      // Several discards in one cycle count at once
+      e.discard_count[h] = ECHO_CNT_W'(ECHOES + 1);
+      pulse(e);
+      read_check(head_addr(h, OFF_DISCARDED), 6 + ECHOES + 1);
+
       // Clearing writes, alone and with an event in the same cycle
       write_ok(head_addr(h, OFF_DISCARDED), $urandom());
       read_check(head_addr(h, OFF_DISCARDED), 0);
+      e.discard_count[h] = 1;
       meet = e;
       write_ok(head_addr(h, OFF_DISCARDED), $urandom());
       read_check(head_addr(h, OFF_DISCARDED), 1);
+      e.discard_count[h] = ECHO_CNT_W'(ECHOES + 1);
+      meet = e;
+      write_ok(head_addr(h, OFF_DISCARDED), $urandom());
+      read_check(head_addr(h, OFF_DISCARDED), ECHOES + 1);
+      write_ok(head_addr(h, OFF_DISCARDED), 0);
 
       e = '0;
       e.drop_valid[h] = 1'b1;
@@ -1194,7 +1259,7 @@ module tb_bsu_regfile
     read_check(head_addr(0, OFF_DISCARDED), 32'hFFFF_FFFD);
     read_check(head_addr(0, OFF_DROP_TOTAL), 32'hFFFF_FFF0);
     e = '0;
-    e.discard[0] = 1'b1;
+    e.discard_count[0] = 1;
     e.drop_valid[0] = 1'b1;
     e.drop_records[0] = 7;
     pulse(e);
@@ -1207,6 +1272,18 @@ module tb_bsu_regfile
     read_check(head_addr(0, OFF_DROP_TOTAL), 32'hFFFF_FFFF);
     write_ok(head_addr(0, OFF_DISCARDED), 0);
     write_ok(head_addr(0, OFF_DROP_TOTAL), 0);
+
+    // A count of several beats that passes the top saturates
+    dut.g_head[0].u_head.discarded_q = 32'hFFFF_FFFC;
+    m_discarded[0] = 32'hFFFF_FFFC;
+    e = '0;
+    e.discard_count[0] = ECHO_CNT_W'(ECHOES + 1);
+    pulse(e);
+    read_check(head_addr(0, OFF_DISCARDED),
+               (ECHOES + 1 > 3) ? 32'hFFFF_FFFF : 32'hFFFF_FFFC + 32'(ECHOES + 1));
+    pulse(e);
+    read_check(head_addr(0, OFF_DISCARDED), 32'hFFFF_FFFF);
+    write_ok(head_addr(0, OFF_DISCARDED), 0);
     write_ok(OFF_IRQ_STATUS, '1);
   endtask
 
@@ -1368,7 +1445,7 @@ module tb_bsu_regfile
     write_ok(head_addr(0, OFF_CTRL), 1);
     write_ok(OFF_IRQ_ENABLE, '1);
     e = '0;
-    e.discard[0] = 1'b1;
+    e.discard_count[0] = ECHO_CNT_W'(ECHOES + 1);
     e.err_valid[0] = 1'b1;
     e.err_cause[0] = CAUSE_SHORT_LINE;
     e.pub_valid = 1'b1;
@@ -1403,6 +1480,78 @@ module tb_bsu_regfile
     test_reset_values();
   endtask
 
+  // Discards through the ingress, with cycles counted from origin
+  task automatic at_cycle(input int unsigned origin, input int unsigned n);
+    check(cycle <= origin + n, $sformatf("cycle %0d already passed", n));
+    while (cycle < origin + n) @(negedge clk);
+  endtask
+
+  task automatic front_beat(input int unsigned origin, input int unsigned n,
+                            input logic frame_start);
+    echo_t echo;
+    at_cycle(origin, n);
+    echo = '0;
+    echo.valid = 1'b1;
+    echo.amp = AMP_W'($urandom());
+    echo.range = RANGE_W'($urandom());
+    front_tvalid = 1'b1;
+    front_tdata = {1'b0, echo};
+    front_tuser = {frame_start, 2'b00};
+    @(negedge clk);
+    front_tvalid = 1'b0;
+  endtask
+
+  // A frame start and ECHOES - 1 more beats fill a pixel, so the beat at
+  // last_cycle is an extra echo
+  task automatic front_extra_echo(input int unsigned origin, input int unsigned last_cycle);
+    for (int unsigned i = 0; i <= ECHOES; i++) begin
+      front_beat(origin, last_cycle - ECHOES + i, i == 0);
+    end
+  endtask
+
+  task automatic test_discard_timing();
+    int unsigned origin;
+    front_on = 1'b1;
+
+    // ENABLE acts at 5, the extra echo arrives at 14 and its event cycle is 16,
+    // so a clear that acts at 17 leaves nothing to count
+    origin   = cycle;
+    at_cycle(origin, 4);
+    write_ok(head_addr(0, OFF_CTRL), 1);
+    front_extra_echo(origin, 14);
+    at_cycle(origin, 16);
+    write_ok(head_addr(0, OFF_DISCARDED), 0);
+    at_cycle(origin, 39);
+    read_check(head_addr(0, OFF_DISCARDED), 0);
+
+    // The same abort at 64, then a valid beat every cycle up to 159. The clear
+    // acts at 110, the event cycle of the beat at 108, and keeps that beat's
+    // count, so the beats from 108 to 159 remain.
+    origin = cycle;
+    fork
+      begin
+        front_extra_echo(origin, 64);
+        for (int unsigned n = 65; n <= 159; n++) front_beat(origin, n, 1'b0);
+      end
+      begin
+        at_cycle(origin, 109);
+        write_ok(head_addr(0, OFF_DISCARDED), 0);
+      end
+    join
+    at_cycle(origin, 199);
+    read_check(head_addr(0, OFF_DISCARDED), 52);
+
+    // Both aborts were counted once each
+    read_check(head_addr(0, OFF_ERR_BASE + 4 * CAUSE_EXTRA_ECHO), 2);
+
+    write_ok(head_addr(0, OFF_CTRL), 0);
+    idle(4);
+    front_on = 1'b0;
+    write_ok(head_addr(0, OFF_DISCARDED), 0);
+    for (int c = 1; c <= CAUSES; c++) write_ok(head_addr(0, OFF_ERR_BASE + 4 * c), 0);
+    write_ok(OFF_IRQ_STATUS, '1);
+  endtask
+
   // Random mix against the model
   bit random_running = 0;
 
@@ -1419,7 +1568,8 @@ module tb_bsu_regfile
             e.bank_load_parity[h] = 1'($urandom());
             e.err_valid[h] = $urandom_range(9, 0) == 0;
             e.err_cause[h] = cause_e'($urandom_range(CAUSES, 1));
-            e.discard[h] = $urandom_range(4, 0) == 0;
+            e.discard_count[h] = $urandom_range(4, 0) == 0 ?
+                ECHO_CNT_W'($urandom_range(ECHOES + 1, 1)) : '0;
             e.drop_valid[h] = $urandom_range(9, 0) == 0;
             e.drop_records[h] = ECHO_CNT_W'($urandom());
             if ($urandom_range(19, 0) == 0) ingress_status[h] = 2'($urandom());
@@ -1489,6 +1639,7 @@ module tb_bsu_regfile
     test_commit();
     test_bank_load();
     test_counters();
+    test_discard_timing();
     test_statistics();
     test_interrupts();
     test_status();
