@@ -102,6 +102,7 @@ class HeadIngress:
         self.admission = None
         self.fifo = FifoFill(build)
         self.cycle = None
+        self.disabling = False
         # Pixel indices that may have found the FIFO full, while the overflow
         # is possible but not yet certain
         self.overflow = None
@@ -118,13 +119,18 @@ class HeadIngress:
                                "no beat in between")
         if old and not new and self.state == IN_FRAME:
             self._uncertain("ENABLE cleared")
+            self.disabling = True
             self._abort(DISABLE)
+            self.disabling = False
             self.beats_since_disable = 0
 
     # Beats
     def beat(self, tdata, tuser, cycle=None):
-        """One beat; without a cycle the pixel FIFO is not followed."""
+        """One beat; without a cycle the pixel FIFO is not followed and
+        counters change at once."""
         self.cycle = cycle
+        if cycle is not None:
+            self.regs.advance(cycle)
         echo = Echo.unpack(tdata)
         if self.beats_since_disable is not None:
             self.beats_since_disable += 1
@@ -149,12 +155,33 @@ class HeadIngress:
 
         if self.state == COMPLETE:
             if enabled:
-                self.regs.count_error(self.head, LONG_FRAME)
+                self._count_error(LONG_FRAME)
                 self._enter_discarding()
             else:
                 # A disabled beat ends the long-frame check for this gap
                 self.state = IDLE
-        self.regs.count_discarded(self.head, echo.valid, 0)
+        self._count_discarded(echo.valid)
+
+    # Counter events
+    def _event(self, action, *args):
+        """Counts of an error or discard, at the end of its event cycle.
+
+        That is the second cycle after the beat's transfer, or after the
+        CTRL write for a disable abort.
+        """
+        if self.cycle is None:
+            action(*args)
+        elif self.disabling:
+            self.regs.after_write(action, *args)
+        else:
+            self.regs.later(self.cycle + 2, action, *args)
+
+    def _count_discarded(self, beats):
+        if beats:
+            self._event(self.regs.count_discarded, self.head, 0, beats)
+
+    def _count_error(self, cause):
+        self._event(self.regs.count_error, self.head, cause)
 
     def _start_frame(self):
         config = self.regs.commit(self.head)
@@ -213,8 +240,8 @@ class HeadIngress:
         lost = sum(echo.valid for echo in self.frame.partial)
         if error_beat is not None:
             lost += error_beat.valid
-        self.regs.count_discarded(self.head, 0, lost)
-        self.regs.count_error(self.head, cause)
+        self._count_discarded(lost)
+        self._count_error(cause)
         self._finish(cause)
         self._enter_discarding()
         if self.cycle is not None:
@@ -241,8 +268,8 @@ class HeadIngress:
         lost = outcomes.pop()[2]
         frame.pixels = frame.pixels[:self.overflow[0]]
         self.overflow = None
-        self.regs.count_discarded(self.head, 0, lost)
-        self.regs.count_error(self.head, OVERFLOW)
+        self._count_discarded(lost)
+        self._count_error(OVERFLOW)
         self._finish(OVERFLOW)
         self._enter_discarding()
         self.fifo.full(self.cycle)

@@ -154,13 +154,29 @@ class HeadRegs:
     committed: Config = None
 
 
+# Head-error bits of IRQ_STATUS
+HEAD_ERROR_BITS = 0xF0
+
+
 class RegisterFile:
-    """APB view of the block, kept in step with the ingress and scoring."""
+    """APB view of the block, kept in step with the ingress and scoring.
+
+    Head errors and discarded beats change the registers at the end of their
+    event cycle, which the ingress passes along. The model learns the cycle of
+    a write only from the next timed beat, because a write placed on a beat
+    comes right before that beat, so clears wait for it as well. A write that
+    is not placed on a beat keeps clear of the beats of its head, and then
+    every earlier event goes first.
+    """
 
     def __init__(self, build):
         self.build = build
         self.irq_status = 0
         self.irq_enable = 0
+        # (event cycle, action, arguments) not applied yet
+        self.pending = []
+        # Clears and write-relative events waiting for their write's cycle
+        self.waiting = []
         self.heads = []
         for _ in range(build.num_heads):
             regs = HeadRegs(pool_share=build.pool_pages // build.num_heads)
@@ -271,7 +287,11 @@ class RegisterFile:
         head, offset = where
         if head is None:
             if offset == IRQ_STATUS:
-                self.irq_status &= ~(data & self.irq_mask())
+                bits = data & self.irq_mask()
+                self.irq_status &= ~(bits & ~HEAD_ERROR_BITS)
+                if bits & HEAD_ERROR_BITS:
+                    self._clear_later(self._clear_irq,
+                                      bits & HEAD_ERROR_BITS)
                 return 0
             if offset == IRQ_ENABLE:
                 self.irq_enable = data & self.irq_mask()
@@ -284,10 +304,10 @@ class RegisterFile:
         if offset == DROP_TOTAL:
             raise SpecQuestion("DROP_TOTAL depends on egress timing")
         if offset == DISCARDED:
-            regs.discarded = 0
+            self._clear_later(self._clear_discarded, head)
             return 0
         if offset in ERRORS:
-            regs.errors[ERRORS.index(offset)] = 0
+            self._clear_later(self._clear_error, head, ERRORS.index(offset))
             return 0
         data &= self.field_mask(offset)
         if not self._write_ok(offset, data):
@@ -308,6 +328,7 @@ class RegisterFile:
 
     def read(self, addr):
         """(prdata, pslverr); SpecQuestion where the value is not settled."""
+        self.settle()
         where = self.decode(addr)
         if where is None:
             return 0, 1
@@ -345,6 +366,75 @@ class RegisterFile:
             ST_DROP_ABORT: stats.drop_abort,
         }[offset]
         return value, 0
+
+    # Event timing
+    def later(self, cycle, action, *args, estimated=False):
+        """Event at the end of cycle, or at once without a cycle."""
+        if cycle is None:
+            action(*args)
+        else:
+            self.pending.append((cycle, estimated, action, args))
+
+    def after_write(self, action, *args):
+        """Event two cycles after the write being applied.
+
+        Used for a disable abort, whose event cycle follows the CTRL write.
+        """
+        self.waiting.append(("event", action, args))
+
+    def _clear_later(self, action, *args):
+        if not self.pending and not self.waiting:
+            action(*args)
+        else:
+            self.waiting.append(("clear", action, args))
+
+    def _apply_before(self, cycle):
+        due = sorted((event for event in self.pending if event[0] < cycle),
+                     key=lambda event: event[0])
+        self.pending = [event for event in self.pending if event[0] >= cycle]
+        for _, _, action, args in due:
+            action(*args)
+
+    def advance(self, cycle):
+        """A beat of any head is taken in cycle.
+
+        Waiting writes act in this cycle. Only the last one can be placed on
+        this beat, so the events of the ones before it go at once. The event
+        of the last one is estimated, because that write may also have acted
+        earlier without a beat in its cycle.
+        """
+        self._apply_before(cycle)
+        waiting, self.waiting = self.waiting, []
+        for number, (kind, action, args) in enumerate(waiting):
+            if kind == "clear":
+                if any(event[0] >= cycle and event[1]
+                       for event in self.pending):
+                    # The scene module imports this one
+                    from .scene import SceneError
+                    raise SceneError("a clear comes too close to a disable "
+                                     "abort whose write is not placed on "
+                                     "a beat")
+                action(*args)
+            elif number + 1 < len(waiting):
+                action(*args)
+            else:
+                self.later(cycle + 2, action, *args, estimated=True)
+
+    def settle(self):
+        """Apply every event; for reads, which keep clear of the beats."""
+        waiting, self.waiting = self.waiting, []
+        self._apply_before(float("inf"))
+        for _, action, args in waiting:
+            action(*args)
+
+    def _clear_discarded(self, head):
+        self.heads[head].discarded = 0
+
+    def _clear_error(self, head, index):
+        self.heads[head].errors[index] = 0
+
+    def _clear_irq(self, bits):
+        self.irq_status &= ~bits
 
     # Events from the ingress and scoring
     def count_error(self, head, cause):
@@ -387,4 +477,5 @@ class RegisterFile:
             self.irq_status |= 1 << (8 + head)
 
     def irq(self):
+        self.settle()
         return int(self.irq_status & self.irq_enable != 0)

@@ -2,7 +2,7 @@
 
 from functools import partial
 
-from . import (coverage, directed, edges, matrix, multihead,
+from . import (coverage, directed, edges, flush_aborts, matrix, multihead,
                random_multihead, randomized, rate, review, software)
 
 SCENES = {
@@ -73,6 +73,13 @@ SCENES = {
     "commit_edge": edges.build_commit_edge,
     "enable_edges": edges.build_enable_edges,
     "abort_restart": edges.build_abort_restart,
+    "flush_aborts": flush_aborts.build_flush_aborts,
+    "flush_aborts_narrow": partial(flush_aborts.build_flush_aborts,
+                                   narrow=True),
+    "b2b_fastest": flush_aborts.build_b2b_fastest,
+    "b2b_fastest_dense": partial(flush_aborts.build_b2b_fastest, dense=True),
+    "event_cycle": flush_aborts.build_event_cycle,
+    "ingress_framing": flush_aborts.build_ingress_framing,
 }
 
 SCENES.update({f"rate_row_r_spare_{part + 1}":
