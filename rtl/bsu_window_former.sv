@@ -76,6 +76,11 @@ module bsu_window_former
   localparam int unsigned STEP_DEPTH = 4;
   localparam int unsigned IDX_W = $clog2(STEP_DEPTH);
   localparam int unsigned COUNT_Q_W = $clog2(STEP_DEPTH + 1);
+  // Aborts that meet a flush are parked until its own marker is queued. Eight
+  // is a pixel FIFO's worth, and a ninth abort in one flush forces the sweeps.
+  localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
+  localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   // Line times saturate near 11 ms. A slower head only gets a faster flush.
   localparam int unsigned LINE_TIME_W = 20;
   localparam int unsigned PACE_W = LINE_TIME_W + 1;
@@ -117,6 +122,18 @@ module bsu_window_former
     logic [STAT_W-1:0] sat_pixels;
   } step_t;
 
+  // Parked abort marker, control bits and counts apart
+  typedef struct packed {
+    logic   parity;
+    cause_e cause;
+    logic   row_r_seen;
+  } park_tag_t;
+
+  typedef struct packed {
+    logic [STAT_W-1:0] echoes_in;
+    logic [STAT_W-1:0] sat_pixels;
+  } park_stats_t;
+
   typedef struct packed {
     logic [IDX_W-1:0]     index;
     logic [SUM_PTR_W-1:0] sum_base;
@@ -152,122 +169,137 @@ module bsu_window_former
 
   // Pixel side state
 
-  logic                        parity_q;
-  logic                        in_frame_q;
-  logic                        row_r_seen_q;
-  logic      [  SUM_PTR_W-1:0] sum_ptr_q;
-  logic      [  CTR_PTR_W-1:0] ctr_ptr_q;
-  logic                        start_parity_q;
-  logic      [  SUM_PTR_W-1:0] start_sum_ptr_q;
-  logic      [  CTR_PTR_W-1:0] start_ctr_ptr_q;
-  logic      [     STAT_W-1:0] echoes_in_q;
-  logic      [     STAT_W-1:0] sat_pixels_q;
-  logic                        abort_done_q;
-  logic                        read_done_q;
-  logic      [       PACE_W:0] line_left_q;
-  logic      [            1:0] busy_q;
+  logic                           parity_q;
+  logic                           in_frame_q;
+  logic                           row_r_seen_q;
+  logic        [   SUM_PTR_W-1:0] sum_ptr_q;
+  logic        [   CTR_PTR_W-1:0] ctr_ptr_q;
+  logic                           start_parity_q;
+  logic        [   SUM_PTR_W-1:0] start_sum_ptr_q;
+  logic        [   CTR_PTR_W-1:0] start_ctr_ptr_q;
+  logic        [      STAT_W-1:0] echoes_in_q;
+  logic        [      STAT_W-1:0] sat_pixels_q;
+  logic                           abort_done_q;
+  logic                           read_done_q;
+  logic        [        PACE_W:0] line_left_q;
+  logic        [             1:0] busy_q;
 
   // Pixel written last cycle, for the statistics and the flush steps
-  logic                        stat_valid_q;
-  logic                        stat_start_q;
-  logic                        stat_first_q;
-  logic                        stat_end_q;
-  logic                        stat_done_q;
-  logic      [ ECHO_CNT_W-1:0] stat_echoes_q;
-  logic                        stat_sat_q;
+  logic                           stat_valid_q;
+  logic                           stat_start_q;
+  logic                           stat_first_q;
+  logic                           stat_end_q;
+  logic                           stat_done_q;
+  logic        [  ECHO_CNT_W-1:0] stat_echoes_q;
+  logic                           stat_sat_q;
 
-  // Abort parked behind a flush
-  logic                        late_q;
-  step_t                       late_step_q;
-  logic                        late_alloc;
+  // Aborts parked behind a flush
+  park_tag_t   [  PARK_DEPTH-1:0] park_tag_q;
+  park_stats_t [  PARK_DEPTH-1:0] park_stats_q;
+  logic        [  PARK_IDX_W-1:0] park_head_q;
+  logic        [  PARK_IDX_W-1:0] park_tail_q;
+  logic        [PARK_COUNT_W-1:0] park_count_q;
+  logic                           late_q;
+  logic                           park_full;
+  step_t                          late_step;
+  logic                           late_alloc;
 
   // Flush side state
-  logic                        flush_q;
-  logic                        flush_parity_q;
-  logic      [  SUM_PTR_W-1:0] flush_sum_ptr_q;
-  logic      [  CTR_PTR_W-1:0] flush_ctr_ptr_q;
-  logic      [    SWEEP_W-1:0] sweep_q;
-  logic      [      COL_W-1:0] sweep_col_q;
-  logic      [    COUNT_W-1:0] flush_cols_q;
-  logic      [      COL_W-1:0] flush_last_col_q;
-  logic                        flush_req_q;
-  logic                        flush_req_seen_q;
-  logic                        credit_q;
-  logic      [       PACE_W:0] pace_back_q;
-  logic      [ PACE_LOW_W-1:0] pace_low_q;
-  logic      [PACE_HIGH_W-1:0] pace_high_q;
-  logic                        pace_carry_q;
-  logic                        dda_on_q;
-  logic      [      DDA_W-1:0] dda_cost_q;
-  logic      [      DDA_W-1:0] dda_net_q;
-  logic      [  DDA_LOW_W-1:0] dda_low_q;
-  logic      [ DDA_HIGH_W-1:0] dda_high_q;
-  logic                        dda_carry_q;
-  logic      [     STAT_W-1:0] flush_echoes_q;
-  logic      [     STAT_W-1:0] flush_sat_q;
+  logic                           flush_q;
+  logic                           flush_parity_q;
+  logic        [   SUM_PTR_W-1:0] flush_sum_ptr_q;
+  logic        [   CTR_PTR_W-1:0] flush_ctr_ptr_q;
+  logic        [     SWEEP_W-1:0] sweep_q;
+  logic        [       COL_W-1:0] sweep_col_q;
+  logic        [     COUNT_W-1:0] flush_cols_q;
+  logic        [       COL_W-1:0] flush_last_col_q;
+  logic                           flush_req_q;
+  logic                           flush_req_new_q;
+  logic                           credit_q;
+  logic        [        PACE_W:0] pace_back_q;
+  logic        [  PACE_LOW_W-1:0] pace_low_q;
+  logic        [ PACE_HIGH_W-1:0] pace_high_q;
+  logic                           pace_carry_q;
+  logic                           dda_on_q;
+  logic        [       DDA_W-1:0] dda_cost_q;
+  logic        [       DDA_W-1:0] dda_net_q;
+  logic        [   DDA_LOW_W-1:0] dda_low_q;
+  logic        [  DDA_HIGH_W-1:0] dda_high_q;
+  logic                           dda_carry_q;
+  logic        [   DDA_LOW_W-1:0] dda_pair_low_q;
+  logic        [  DDA_HIGH_W-1:0] dda_pair_high_q;
+  logic                           dda_pair_carry_q;
+  logic        [      STAT_W-1:0] flush_echoes_q;
+  logic        [      STAT_W-1:0] flush_sat_q;
 
   // Step queue
-  step_t     [ STEP_DEPTH-1:0] step_q;
-  column_t   [ STEP_DEPTH-1:0] column_q;
-  centers_t  [ STEP_DEPTH-1:0] centers_q;
-  logic      [ STEP_DEPTH-1:0] filled_q;
-  logic      [      IDX_W-1:0] head_q;
-  logic      [      IDX_W-1:0] tail_q;
-  logic      [  COUNT_Q_W-1:0] count_q;
-  logic                        queue_room;
-  read_tag_t                   tag_d;
-  read_tag_t [            1:0] tag_q;
-  logic      [            1:0] tag_valid_q;
+  step_t       [  STEP_DEPTH-1:0] step_q;
+  column_t     [  STEP_DEPTH-1:0] column_q;
+  centers_t    [  STEP_DEPTH-1:0] centers_q;
+  logic        [  STEP_DEPTH-1:0] filled_q;
+  logic        [       IDX_W-1:0] head_q;
+  logic        [       IDX_W-1:0] tail_q;
+  logic        [   COUNT_Q_W-1:0] count_q;
+  logic                           queue_room;
+  read_tag_t                      tag_d;
+  read_tag_t   [             1:0] tag_q;
+  logic        [             1:0] tag_valid_q;
 
   // Head entry decode
-  logic                        abort_pending;
-  logic                        pixel_pending;
-  logic                        center_row;
-  logic                        swept;
-  logic                        pixel_go;
-  logic                        pix_req;
-  logic                        pix_read;
-  logic                        pix_read_gnt;
-  logic                        pix_write_gnt;
-  logic                        abort_now;
-  logic                        abort_park;
-  logic                        abort_go;
-  step_t                       abort_step;
-  logic                        frame_done;
-  logic                        waits_on_flush;
-  logic      [ ECHO_CNT_W-1:0] pix_echo_count;
-  logic      [  SUM_PTR_W-1:0] sum_ptr_next;
-  logic      [  CTR_PTR_W-1:0] ctr_ptr_next;
-  geom_t                       geom;
-  geom_t                       flush_geom;
+  logic                           abort_pending;
+  logic                           pixel_pending;
+  logic                           center_row;
+  logic                           swept;
+  logic                           pixel_go;
+  logic                           pix_req;
+  logic                           pix_read;
+  logic                           pix_read_gnt;
+  logic                           pix_write_gnt;
+  logic                           abort_now;
+  logic                           abort_park;
+  logic                           abort_go;
+  step_t                          abort_step;
+  logic                           frame_done;
+  logic                           waits_on_flush;
+  logic        [  ECHO_CNT_W-1:0] pix_echo_count;
+  logic        [   SUM_PTR_W-1:0] sum_ptr_next;
+  logic        [   CTR_PTR_W-1:0] ctr_ptr_next;
+  geom_t                          geom;
+  geom_t                          flush_geom;
 
   // Flush decode
-  logic                        flush_reads_left;
-  logic                        flush_paced;
-  logic                        flush_raise;
-  logic                        flush_read_gnt;
-  logic                        flush_close;
-  logic                        sweep_last_col;
-  logic                        pace_tick;
-  logic      [       PACE_W:0] line_back;
-  logic      [       PACE_W:0] pace_step;
-  logic      [   PACE_LOW_W:0] pace_low_sum;
-  logic                        dda_start;
-  logic                        dda_spend;
-  logic      [      DDA_W-1:0] dda_step;
-  logic      [    DDA_LOW_W:0] dda_low_sum;
-  logic      [      DDA_W-1:0] dda_net;
-  logic      [      DDA_W-1:0] dda_first;
-  logic                        dda_ready;
+  logic                           flush_reads_left;
+  logic                           flush_paced;
+  logic                           flush_paced_next;
+  logic                           sweep_more;
+  logic                           sweep_serves;
+  logic                           queue_room_next;
+  logic                           flush_raise;
+  logic                           flush_read_gnt;
+  logic                           flush_close;
+  logic                           sweep_last_col;
+  logic                           pace_tick;
+  logic        [        PACE_W:0] line_back;
+  logic        [        PACE_W:0] pace_step;
+  logic        [    PACE_LOW_W:0] pace_low_sum;
+  logic                           dda_start;
+  logic                           dda_spend;
+  logic        [       DDA_W-1:0] dda_step;
+  logic        [     DDA_LOW_W:0] dda_low_sum;
+  logic        [       DDA_W-1:0] dda_net;
+  logic        [       DDA_W-1:0] dda_first;
+  logic                           dda_ready;
+  logic                           dda_pair_ready;
+  logic        [     DDA_LOW_W:0] dda_pair_low_sum;
 
   // Queue traffic
-  logic                        alloc;
-  step_t                       alloc_step;
-  summary_t                    alloc_summary;
-  logic                        step_valid;
-  logic                        step_pop;
-  logic                        close_valid;
-  logic                        close_parity;
+  logic                           alloc;
+  step_t                          alloc_step;
+  summary_t                       alloc_summary;
+  logic                           step_valid;
+  logic                           step_pop;
+  logic                           close_valid;
+  logic                           close_parity;
 
   assign geom = bank_i[parity_q].geom;
   assign flush_geom = bank_i[flush_parity_q].geom;
@@ -283,8 +315,8 @@ module bsu_window_former
   assign center_row = (32'(pix_hdr_i.row) >= R);
 
   // A new row k below R may overwrite column c only after flush sweep k read it.
-  // The flush is set up in the cycle after the frame's last write, and nothing
-  // is swept in that cycle.
+  // The flush is set up in the cycle after the frame's last write, and pixels
+  // wait in that cycle, which at most reads the first sweep column.
   assign swept = !stat_end_q &&
                  (!flush_q || (32'(sweep_q) > 32'(pix_hdr_i.row)) ||
                   ((32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q > pix_hdr_i.col)));
@@ -305,16 +337,17 @@ module bsu_window_former
   assign pix_write_gnt = pix_req && !pix_read && ls_gnt_i;
   // An abort that meets a flush can only be of a frame below row R, which owns
   // no step. We park its marker and queue it behind the flush's own, so the
-  // next frame can stream in behind the sweeps meanwhile. An abort also waits
-  // out the cycle after a pixel write, until that pixel is in the statistics
-  // it carries.
+  // next frame can stream in behind the sweeps meanwhile. Parked markers leave
+  // in arrival order once the flush has closed, and center rows wait for them.
+  // An abort also waits out the cycle after a pixel write, until that pixel is
+  // in the statistics it carries.
   assign abort_now = abort_pending && !stat_valid_q && !flush_q && !late_q && queue_room;
-  assign abort_park = abort_pending && !stat_valid_q && flush_q && !late_q;
+  assign abort_park = abort_pending && !stat_valid_q && flush_q && !park_full;
   assign abort_go = abort_now || abort_park;
   assign late_alloc = late_q && !flush_q && queue_room;
   assign frame_done = pix_write_gnt && pix_hdr_i.frame_end;
 
-  assign waits_on_flush = flush_q && ((abort_pending && late_q) ||
+  assign waits_on_flush = flush_q && ((abort_pending && park_full) ||
                                       (pixel_pending && (center_row || !swept)));
 
   assign pix_ready_o = pix_write_gnt || (abort_go && !pix_hdr_i.pixel_valid);
@@ -445,8 +478,22 @@ module bsu_window_former
   // streams, the step balance decides. A pixel or abort that waits for a sweep
   // gets it at once in both cases, or the two sides would wait for each other.
   assign flush_paced = in_frame_q ? dda_ready : credit_q;
-  assign flush_raise = !flush_req_q && flush_reads_left && queue_room && !pix_req &&
-                       (flush_paced || waits_on_flush);
+
+  // With one head the line store has a slot every cycle, so we also raise the
+  // next sweep in the cycle of a pixel write grant or of a sweep grant, and it
+  // takes the very next slot. A raise at a sweep grant must leave the slot to a
+  // pixel that could go, or that this grant lets go. It is never forced, and it
+  // needs room for both columns after this cycle's pop. When the granted
+  // column is paid in this cycle we check the balance less two columns.
+  assign sweep_more = !sweep_last_col || (32'(sweep_q) + 1 < R);
+  assign sweep_serves = (32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q == pix_hdr_i.col);
+  assign queue_room_next = (32'(count_q) + 1 < STEP_DEPTH + 32'(step_pop));
+  assign flush_paced_next = !in_frame_q ? credit_q : dda_spend ? dda_pair_ready : dda_ready;
+  assign flush_raise = flush_reads_left &&
+                       ((!flush_req_q && queue_room && (!pix_req || pix_write_gnt) &&
+                         (flush_paced || waits_on_flush)) ||
+                        (flush_read_gnt && sweep_more && queue_room_next && flush_paced_next &&
+                         !(pixel_pending && (pixel_go || sweep_serves))));
   assign flush_read_gnt = flush_req_q && ls_gnt_i;
   assign flush_close = flush_q && !flush_reads_left && queue_room;
 
@@ -465,19 +512,22 @@ module bsu_window_former
   // R x COLS_old columns. We hold the balance less one column's cost, from the
   // count of the frame's first pixel on, and sweeps forced by a waiting pixel
   // are paid too. A column is paid in the first cycle of its request, because
-  // the grant depends on the pixel's own request; the next request cannot be
-  // raised before the payment is in.
+  // the grant depends on the pixel's own request. A second accumulator holds
+  // the balance less two columns' cost, for a raise before the payment is in.
   // The first pixel earns twice, so the sweeps run one pixel ahead and use the
   // spare slots of row R-1. Paid only as it arrives, the last pixel's columns
   // would take COLS_old / COLS_new slots after row R-1 ends, and a row R at
   // full rate would pile up in the pixel FIFO behind them (16 pixels for a
   // 16-column frame after a 512-column one).
   assign dda_start = flush_q && in_frame_q && stat_valid_q && stat_start_q;
-  assign dda_spend = flush_req_q && !flush_req_seen_q && dda_on_q;
+  assign dda_spend = flush_req_q && flush_req_new_q && dda_on_q;
   assign dda_net = DDA_W'(flush_cols_q) - DDA_W'(geom.cols);
   assign dda_first = DDA_W'({flush_cols_q, 1'b0}) - DDA_W'(geom.cols);
   assign dda_ready = dda_on_q && !split_negative(
       dda_high_q[DDA_HIGH_W-1], &dda_high_q, dda_carry_q
+  );
+  assign dda_pair_ready = dda_on_q && !split_negative(
+      dda_pair_high_q[DDA_HIGH_W-1], &dda_pair_high_q, dda_pair_carry_q
   );
 
   always_comb begin
@@ -492,10 +542,12 @@ module bsu_window_former
   end
 
   assign dda_low_sum = {1'b0, dda_low_q} + {1'b0, dda_step[DDA_LOW_W-1:0]};
+  assign dda_pair_low_sum = {1'b0, dda_pair_low_q} + {1'b0, dda_step[DDA_LOW_W-1:0]};
 
+  // First cycle of a request
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_req_seen_q <= 1'b0;
-    else flush_req_seen_q <= flush_req_q;
+    if (!rst_ni) flush_req_new_q <= 1'b0;
+    else flush_req_new_q <= (frame_done && queue_room) || flush_raise;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -506,6 +558,9 @@ module bsu_window_former
       dda_low_q   <= '0;
       dda_high_q  <= '0;
       dda_carry_q <= 1'b0;
+      dda_pair_low_q   <= '0;
+      dda_pair_high_q  <= '0;
+      dda_pair_carry_q <= 1'b0;
     end else if (!flush_q || !in_frame_q) begin
       dda_on_q <= 1'b0;
     end else if (dda_start) begin
@@ -515,13 +570,24 @@ module bsu_window_former
       dda_low_q   <= dda_first[DDA_LOW_W-1:0];
       dda_high_q  <= dda_first[DDA_W-1:DDA_LOW_W];
       dda_carry_q <= 1'b0;
+      {dda_pair_high_q, dda_pair_low_q} <= {dda_net[DDA_W-2:0], 1'b0};
+      dda_pair_carry_q <= 1'b0;
     end else if (dda_on_q) begin
-      dda_low_q   <= dda_low_sum[DDA_LOW_W-1:0];
-      dda_high_q  <= dda_high_q + dda_step[DDA_W-1:DDA_LOW_W] + DDA_HIGH_W'(dda_carry_q);
+      dda_low_q <= dda_low_sum[DDA_LOW_W-1:0];
+      dda_high_q <= dda_high_q + dda_step[DDA_W-1:DDA_LOW_W] + DDA_HIGH_W'(dda_carry_q);
       dda_carry_q <= dda_low_sum[DDA_LOW_W];
+      dda_pair_low_q <= dda_pair_low_sum[DDA_LOW_W-1:0];
+      dda_pair_high_q <= dda_pair_high_q + dda_step[DDA_W-1:DDA_LOW_W] +
+          DDA_HIGH_W'(dda_pair_carry_q);
+      dda_pair_carry_q <= dda_pair_low_sum[DDA_LOW_W];
     end
   end
 
+  // The flush's geometry and slots are taken at the frame's last write, and its
+  // first sweep column is requested then too, so it is read in the setup cycle
+  // that no pixel may use. With one head that cycle would otherwise be lost
+  // for every frame. The request needs queue room now, because nothing else
+  // allocates before its grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q          <= 1'b0;
@@ -538,37 +604,16 @@ module bsu_window_former
       pace_low_q       <= '0;
       pace_high_q      <= '0;
       pace_carry_q     <= 1'b0;
-    end else if (stat_end_q) begin
-      flush_q          <= 1'b1;
-      flush_parity_q   <= parity_q;
-      flush_sum_ptr_q  <= sum_ptr_q;
-      flush_ctr_ptr_q  <= ctr_ptr_q;
-      flush_cols_q     <= geom.cols;
-      flush_last_col_q <= COL_W'(geom.cols - 1'b1);
-      sweep_q          <= '0;
-      sweep_col_q      <= '0;
-      credit_q         <= 1'b1;
-      pace_back_q      <= line_back;
-      pace_low_q       <= line_back[PACE_LOW_W-1:0];
-      pace_high_q      <= line_back[PACE_W:PACE_LOW_W];
-      pace_carry_q     <= 1'b0;
-    end else if (flush_q) begin
-      if (flush_raise) begin
-        flush_req_q <= 1'b1;
+    end else begin
+      if (frame_done) begin
+        flush_parity_q   <= parity_q;
+        flush_sum_ptr_q  <= sum_ptr_next;
+        flush_ctr_ptr_q  <= ctr_ptr_next;
+        flush_cols_q     <= geom.cols;
+        flush_last_col_q <= COL_W'(geom.cols - 1'b1);
+        sweep_q          <= '0;
+        sweep_col_q      <= '0;
       end else if (flush_read_gnt) begin
-        flush_req_q <= 1'b0;
-      end
-
-      if (pace_tick) begin
-        credit_q <= 1'b1;
-      end else if (flush_raise) begin
-        credit_q <= 1'b0;
-      end
-      pace_low_q   <= pace_low_sum[PACE_LOW_W-1:0];
-      pace_high_q  <= pace_high_q + pace_step[PACE_W:PACE_LOW_W] + PACE_HIGH_W'(pace_carry_q);
-      pace_carry_q <= pace_low_sum[PACE_LOW_W];
-
-      if (flush_read_gnt) begin
         if (sweep_last_col) begin
           sweep_q     <= sweep_q + 1'b1;
           sweep_col_q <= '0;
@@ -577,7 +622,31 @@ module bsu_window_former
         end
       end
 
-      if (flush_close) flush_q <= 1'b0;
+      if ((frame_done && queue_room) || flush_raise) begin
+        flush_req_q <= 1'b1;
+      end else if (flush_read_gnt) begin
+        flush_req_q <= 1'b0;
+      end
+
+      if (stat_end_q) begin
+        flush_q      <= 1'b1;
+        credit_q     <= 1'b1;
+        pace_back_q  <= line_back;
+        pace_low_q   <= line_back[PACE_LOW_W-1:0];
+        pace_high_q  <= line_back[PACE_W:PACE_LOW_W];
+        pace_carry_q <= 1'b0;
+      end else if (flush_q) begin
+        if (pace_tick) begin
+          credit_q <= 1'b1;
+        end else if (flush_raise) begin
+          credit_q <= 1'b0;
+        end
+        pace_low_q   <= pace_low_sum[PACE_LOW_W-1:0];
+        pace_high_q  <= pace_high_q + pace_step[PACE_W:PACE_LOW_W] + PACE_HIGH_W'(pace_carry_q);
+        pace_carry_q <= pace_low_sum[PACE_LOW_W];
+
+        if (flush_close) flush_q <= 1'b0;
+      end
     end
   end
 
@@ -604,18 +673,37 @@ module bsu_window_former
     abort_step.sat_pixels = in_frame_q ? sat_pixels_q : '0;
   end
 
+  assign late_q = (park_count_q != '0);
+  assign park_full = (32'(park_count_q) == PARK_DEPTH);
+
+  always_comb begin
+    late_step            = '0;
+    late_step.kind       = STEP_ABORT;
+    late_step.parity     = park_tag_q[park_head_q].parity;
+    late_step.cause      = park_tag_q[park_head_q].cause;
+    late_step.row_r_seen = park_tag_q[park_head_q].row_r_seen;
+    late_step.echoes_in  = park_stats_q[park_head_q].echoes_in;
+    late_step.sat_pixels = park_stats_q[park_head_q].sat_pixels;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_q <= 1'b0;
-    end else if (abort_park) begin
-      late_q <= 1'b1;
-    end else if (late_alloc) begin
-      late_q <= 1'b0;
+      park_head_q  <= '0;
+      park_tail_q  <= '0;
+      park_count_q <= '0;
+    end else begin
+      if (abort_park) park_tail_q <= PARK_IDX_W'(park_tail_q + 1'b1);
+      if (late_alloc) park_head_q <= PARK_IDX_W'(park_head_q + 1'b1);
+      park_count_q <= park_count_q + PARK_COUNT_W'(abort_park) - PARK_COUNT_W'(late_alloc);
     end
   end
 
+  // Parked markers, not reset
   always_ff @(posedge clk_i) begin
-    if (abort_park) late_step_q <= abort_step;
+    if (abort_park) begin
+      park_tag_q[park_tail_q]   <= '{abort_step.parity, abort_step.cause, abort_step.row_r_seen};
+      park_stats_q[park_tail_q] <= '{abort_step.echoes_in, abort_step.sat_pixels};
+    end
   end
 
   // Line store port
@@ -668,7 +756,7 @@ module bsu_window_former
       alloc_step.echoes_in  = flush_echoes_q;
       alloc_step.sat_pixels = flush_sat_q;
     end else if (late_q) begin
-      alloc_step = late_step_q;
+      alloc_step = late_step;
     end else if (abort_pending) begin
       alloc_step = abort_step;
     end else begin
@@ -821,7 +909,11 @@ module bsu_window_former
       clk_i, rst_ni)
   `BSU_ASSERT(a_alloc_abort, abort_now |-> (alloc_step == abort_step), clk_i, rst_ni)
   `BSU_ASSERT(a_alloc_eof, flush_close |-> (alloc_step.kind == STEP_EOF), clk_i, rst_ni)
-  `BSU_ASSERT(a_alloc_late, late_alloc |-> (alloc_step == late_step_q), clk_i, rst_ni)
+  `BSU_ASSERT(a_alloc_late, late_alloc |-> (alloc_step == late_step), clk_i, rst_ni)
+  `BSU_ASSERT(a_park_count, 32'(park_count_q) <= PARK_DEPTH, clk_i, rst_ni)
+  `BSU_ASSERT(a_park_below_r, abort_park |-> !abort_step.row_r_seen, clk_i, rst_ni)
+  `BSU_ASSERT(a_park_before_flush, frame_done |-> !late_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_park_before_jobs, pix_read_gnt |-> !late_q, clk_i, rst_ni)
   `BSU_ASSERT(a_queue_pop, step_pop |-> step_valid, clk_i, rst_ni)
 
   // Frames
@@ -835,7 +927,7 @@ module bsu_window_former
   `BSU_COVER(cov_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
   `BSU_COVER(cov_abort_behind_flush, abort_park, clk_i, rst_ni)
   `BSU_COVER(cov_flush_dda, flush_raise && dda_ready && !waits_on_flush, clk_i, rst_ni)
-  `BSU_COVER(c_abort_waits_park, abort_pending && late_q, clk_i, rst_ni)
+  `BSU_COVER(c_abort_waits_park, abort_park && late_q, clk_i, rst_ni)
   `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
   `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
   `BSU_COVER(c_bank_wait, pixel_pending && pix_hdr_i.frame_start && busy_q[!parity_q], clk_i,
@@ -874,15 +966,21 @@ module bsu_window_former
 
   `BSU_ASSERT(a_slot_swept, (pix_write_gnt && slot_in_sweep) |-> slot_swept, clk_i, rst_ni)
 
-  // Frame parities in order, from frame start to the window's close of that frame
-  logic [7:0] frame_parity;
-  logic [2:0] frame_head;
-  logic [2:0] frame_tail;
-  logic [3:0] frame_count;
-  logic       frame_open;
-  logic       frame_open_parity;
-  logic       frame_shut;
-  logic       parity_ok;
+  // Frame parities in order, from frame start to the window's close of that
+  // frame. The flushed frame, the streaming one and every parked abort can be
+  // open at once.
+  localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
+  localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
+
+  logic [  TRACK_DEPTH-1:0] frame_parity;
+  logic [  TRACK_IDX_W-1:0] frame_head;
+  logic [  TRACK_IDX_W-1:0] frame_tail;
+  logic [TRACK_COUNT_W-1:0] frame_count;
+  logic                     frame_open;
+  logic                     frame_open_parity;
+  logic                     frame_shut;
+  logic                     parity_ok;
 
   // An abort of a frame whose first pixel never arrived opens and shuts it at once.
   assign frame_open = bank_load_o || (abort_go && !in_frame_q);
@@ -903,11 +1001,12 @@ module bsu_window_former
         frame_tail <= frame_tail + 1'b1;
       end
       if (frame_shut) frame_head <= frame_head + 1'b1;
-      frame_count <= frame_count + 4'(frame_open) - 4'(frame_shut);
+      frame_count <= frame_count + TRACK_COUNT_W'(frame_open) - TRACK_COUNT_W'(frame_shut);
     end
   end
 
   `BSU_ASSERT(a_job_parity, (final_valid_o || early_valid_o) |-> parity_ok, clk_i, rst_ni)
+  `BSU_ASSERT(a_track_room, frame_open |-> (32'(frame_count) < TRACK_DEPTH), clk_i, rst_ni)
 `endif
 
 endmodule

@@ -13,12 +13,14 @@ SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/un
 RANDOM_INIT := bsu_sram_1p bsu_line_store bsu_window_former bsu_window_regs
 
 # Kernel radius, echoes, heads and partition size of each build
-BUILDS := r2_e3_h2 r1_e3_h2 r2_e4_h3 r1_e1_h4 r2_e2_h4
+BUILDS := r2_e3_h2 r1_e3_h2 r2_e4_h3 r1_e1_h4 r2_e2_h4 r2_e3_h1 r1_e1_h1
 PARAMS_r2_e3_h2 := KERNEL_RADIUS=2 ECHOES=3 NUM_HEADS=2 MAX_COLS=64
 PARAMS_r1_e3_h2 := KERNEL_RADIUS=1 ECHOES=3 NUM_HEADS=2 MAX_COLS=64
 PARAMS_r2_e4_h3 := KERNEL_RADIUS=2 ECHOES=4 NUM_HEADS=3 MAX_COLS=100
 PARAMS_r1_e1_h4 := KERNEL_RADIUS=1 ECHOES=1 NUM_HEADS=4 MAX_COLS=1024
 PARAMS_r2_e2_h4 := KERNEL_RADIUS=2 ECHOES=2 NUM_HEADS=4 MAX_COLS=512
+PARAMS_r2_e3_h1 := KERNEL_RADIUS=2 ECHOES=3 NUM_HEADS=1 MAX_COLS=512
+PARAMS_r1_e1_h1 := KERNEL_RADIUS=1 ECHOES=1 NUM_HEADS=1 MAX_COLS=512
 
 .PHONY: test sim
 

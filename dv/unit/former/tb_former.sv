@@ -155,6 +155,10 @@ module tb_former;
     int          limit_last;
     int          limit_stalls;
     int          limit_fill;
+    bit          rule_entry      [     $];
+    bit          rule_now;
+    int          rule_stalls;
+    int          rule_entries;
 
     function automatic int unsigned rand_int(input int unsigned range);
       rng ^= rng << 13;
@@ -166,6 +170,7 @@ module tb_former;
     function automatic void push(input entry_t entry, input int gap);
       entries.push_back(entry);
       entry_gap.push_back(gap);
+      rule_entry.push_back(rule_now);
     endfunction
 
     function automatic entry_t abort_entry(input cause_e cause);
@@ -220,12 +225,18 @@ module tb_former;
         // one before. Frame 15 is 16 columns wide and follows frame 14, up to
         // 512 columns wide, at once. Its first R rows come at the slowest rate
         // the narrow-frame rule allows and row R right behind them at full rate.
-        if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 15)) fate = 0;
+        // Frames 16 to 23 are 16 columns wide and come at 2 x NUM_HEADS cycles
+        // per pixel without blanking. Frames 17 and 18 are cut by the next frame
+        // start after two pixels each, so two aborts meet the flush of frame 16.
+        // None of them may find the pixel FIFO full.
+        if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 23)) fate = 0;
         if (f == 2) fate = 6;
+        if (f == 17 || f == 18) fate = 7;
+        rule_now = (f >= 16 && f <= 23);
         if (f == 9) fate = 9;
         if (f >= 10 && f <= 13) cols = (f == 11) ? 16 : 40;
         if (f == 14) cols = (MAX_COLS < 512) ? int'(MAX_COLS) : 512;
-        if (f == 15) cols = 16;
+        if (f >= 15 && f <= 23) cols = 16;
         pace_next    = 0;
         pace_mode[f] = 0;
         if (f >= 10 && f <= 12) begin
@@ -236,7 +247,7 @@ module tb_former;
           pace_mode[f] = 2;
         end else if (f == 6) begin
           pace_mode[f] = 1;
-        end else if (f > 5 && (f < 13 || f > 15) && fate < 6 && f + 1 < FRAMES) begin
+        end else if (f > 5 && (f < 13 || f > 23) && fate < 6 && f + 1 < FRAMES) begin
           if (rand_int(4) == 0) pace_mode[f] = 1 + int'(rand_int(2));
         end
 
@@ -256,6 +267,8 @@ module tb_former;
         accepted = rows * cols;
         if (f == 2) begin
           accepted = 1 + int'(rand_int(R * cols - 1));
+        end else if (f == 17 || f == 18) begin
+          accepted = 2;
         end else if (fate >= 6) begin
           accepted = (rand_int(2) == 0) ? 1 + int'(rand_int(3 * cols)) :
               1 + int'(rand_int(rows * cols - 1));
@@ -297,6 +310,15 @@ module tb_former;
                 end
               end
             end
+            // With one head, frame 14 comes every two cycles and a center with
+            // work holds the job ports for two cycles at R = 2, so the engine
+            // budget leaves it echoes in one column of four. Its last R rows
+            // get none at R = 2, where each pixel of frame 15 flushes 32 of
+            // its columns.
+            if (NUM_HEADS == 1 && pace_mode[f] == 4 &&
+                (c % 4 != 0 || (R > 1 && r >= rows - int'(R)))) begin
+              cw = '0;
+            end
             sums[r][c]   = sum;
             echoes[r][c] = cw;
           end
@@ -325,7 +347,9 @@ module tb_former;
           entry.hdr.col         = COL_W'(c);
           entry.hdr.summary     = sums[r][c];
           entry.echoes          = echoes[r][c];
-          if (pace_mode[f] == 4) begin
+          if (rule_now) begin
+            gap = 2 * NUM_HEADS;
+          end else if (pace_mode[f] == 4) begin
             gap = 2 * NUM_HEADS;
             if (r == rows - 1 && c == 0) last_line_first[f] = entries.size();
             if (r == rows - 1 && c == cols - 1) last_line_last[f] = entries.size();
@@ -420,7 +444,7 @@ module tb_former;
           // Parity and slots go back when no pixel of row R was accepted.
           if (accepted <= R * cols) parity = !parity;
           token.drop_abort = token.echoes_in - STAT_W'(scored_echoes);
-          if (f + 1 < FRAMES && rand_int(2) == 0) begin
+          if (f + 1 < FRAMES && (f == 17 || f == 18 || rand_int(2) == 0)) begin
             token.cause = CAUSE_TRUNCATED;
             merge_abort = 1'b1;
           end else begin
@@ -516,9 +540,14 @@ module tb_former;
           if (fifo.size() >= FIFO_DEPTH) limit_stalls++;
           if (fifo.size() > limit_fill) limit_fill = fifo.size();
         end
+        if (next_entry < entries.size() && rule_entry[next_entry] &&
+            cycle >= last_push + entry_gap[next_entry]) begin
+          if (fifo.size() >= FIFO_DEPTH) rule_stalls++;
+        end
         if (next_entry < entries.size() && fifo.size() < FIFO_DEPTH &&
             cycle >= last_push + entry_gap[next_entry]) begin
           fifo.push_back(entries[next_entry]);
+          rule_entries += int'(rule_entry[next_entry]);
           next_entry++;
           last_push = cycle;
         end
@@ -555,12 +584,13 @@ module tb_former;
     // The scorer takes every job while frame 14 flushes, because the rate
     // rule counts line-store slots only.
     logic scorer_fast;
-    assign scorer_fast = (next_entry >= limit_first) && (next_entry <= limit_last);
+    assign scorer_fast = ((next_entry >= limit_first) && (next_entry <= limit_last)) ||
+                         (next_entry < entries.size() && rule_entry[next_entry]);
 
     always @(negedge clk) begin
       final_ready <= final_valid && (scorer_fast || rand_int(4) != 0);
       early_ready <= early_valid && !final_valid && (scorer_fast || rand_int(3) != 0);
-      eof_ready <= eof_valid && !final_valid && !early_valid && (rand_int(
+      eof_ready <= eof_valid && !final_valid && !early_valid && (scorer_fast || rand_int(
           3
       ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index);
     end
@@ -708,7 +738,7 @@ module tb_former;
         dda_steps += int'(u_former.flush_raise && u_former.in_frame_q && u_former.dda_ready &&
                           !u_former.waits_on_flush);
         parked_aborts += int'(u_former.abort_park);
-        second_aborts += int'(u_former.abort_pending && u_former.late_q);
+        second_aborts += int'(u_former.abort_park && u_former.late_q);
       end
     end
 
@@ -823,6 +853,14 @@ module tb_former;
         errors++;
       end
 
+      // Equal frames at 2 x NUM_HEADS, two of them cut while one flush runs
+      $display("head %0d: %0d entries of frames 16 to 23, pixel FIFO full for %0d cycles", h,
+               rule_entries, rule_stalls);
+      if (rule_stalls != 0 || rule_entries < 6 * (2 * int'(R) + 1) * 16) begin
+        $error("head %0d frames 16 to 23: pixel FIFO full for %0d cycles", h, rule_stalls);
+        errors++;
+      end
+
       // Hazards reached
       $display("head %0d: cycles writing behind a sweep %0d, abort waiting %0d", h, behind_sweep,
                abort_waits);
@@ -831,10 +869,11 @@ module tb_former;
       $display("head %0d: aborts without pixels %0d, bank waits %0d", h, empty_aborts, bank_waits);
       $display("head %0d: flush steps forced by a waiting pixel %0d, paid by the next frame %0d",
                h, forced_steps, dda_steps);
-      $display("head %0d: aborts parked behind a flush %0d, cycles of a second abort waiting %0d",
-               h, parked_aborts, second_aborts);
+      $display("head %0d: aborts parked behind a flush %0d, behind another parked abort %0d", h,
+               parked_aborts, second_aborts);
       if (behind_sweep == 0 || rewinds == 0 || rewinds_behind_flush == 0 || empty_aborts == 0 ||
           bank_waits == 0 || forced_steps == 0 || dda_steps == 0 || parked_aborts == 0 ||
+          second_aborts == 0 ||
           pace_checks < 5) begin
         $error("head %0d: stimulus missed a hazard", h);
         errors++;
@@ -858,6 +897,9 @@ module tb_former;
       limit_first = -1;
       limit_last = -1;
       limit_stalls = 0;
+      rule_now = 1'b0;
+      rule_stalls = 0;
+      rule_entries = 0;
       limit_fill = 0;
       behind_sweep = 0;
       abort_waits = 0;
