@@ -41,6 +41,9 @@ module bsu_commit_back_check
 
   localparam int unsigned R = KERNEL_RADIUS;
   localparam int unsigned STEP_DEPTH = 4;
+  localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
+  localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   localparam int unsigned TOKENS = 2;
 
   // Reset in the first cycle, free after that. The initial value exists for
@@ -240,7 +243,8 @@ module bsu_commit_back_check
   logic             pixels_q;
   logic             row_r_q;
   logic             sweeps_q;
-  logic             parked_q;
+  logic [PARK_DEPTH-1:0] park_mark_q;
+  logic             parked;
   logic [STEP_DEPTH-1:0] mark_q;
   logic             window_q;
   logic             token_due_q;
@@ -270,7 +274,7 @@ module bsu_commit_back_check
   assign own_step = (u_former.pix_read_gnt && pixels_q) ||
                     ((u_former.flush_read_gnt || u_former.flush_close) && sweeps_q) ||
                     (u_former.abort_now && pixels_q) ||
-                    (u_former.late_alloc && parked_q);
+                    (u_former.late_alloc && park_mark_q[u_former.park_head_q]);
   assign own_pop = u_former.step_pop && mark_q[u_former.head_q];
 
   assign own_final = final_valid && window_q;
@@ -287,7 +291,7 @@ module bsu_commit_back_check
       pixels_q    <= 1'b0;
       row_r_q     <= 1'b0;
       sweeps_q    <= 1'b0;
-      parked_q    <= 1'b0;
+      park_mark_q <= '0;
       mark_q      <= '0;
       window_q    <= 1'b0;
       token_due_q <= 1'b0;
@@ -309,8 +313,8 @@ module bsu_commit_back_check
 
       if (own_end) sweeps_q <= 1'b1;
       else if (u_former.flush_close && sweeps_q) sweeps_q <= 1'b0;
-      if (u_former.abort_park && pixels_q) parked_q <= 1'b1;
-      else if (u_former.late_alloc) parked_q <= 1'b0;
+      if (u_former.late_alloc) park_mark_q[u_former.park_head_q] <= 1'b0;
+      if (u_former.abort_park && pixels_q) park_mark_q[u_former.park_tail_q] <= 1'b1;
 
       if (u_former.alloc) mark_q[u_former.tail_q] <= own_step;
 
@@ -333,6 +337,7 @@ module bsu_commit_back_check
   // Helper state: W is done with its bank, the window regs last took a marker,
   // and the former has read a pixel of W
   logic [STEP_DEPTH-1:0] occupied;
+  logic [PARK_DEPTH-1:0] park_occupied;
   logic                  finished_q;
   logic                  after_marker_q;
   logic                  read_q;
@@ -342,7 +347,13 @@ module bsu_commit_back_check
     for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
       occupied[i] = (3'(2'(i - 32'(u_former.head_q))) < u_former.count_q);
     end
+    for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
+      park_occupied[i] = (PARK_COUNT_W'(PARK_IDX_W'(i - 32'(u_former.park_head_q))) <
+                          u_former.park_count_q);
+    end
   end
+
+  assign parked = |park_mark_q;
 
   assign head_slot = u_former.head_q;
 
@@ -362,20 +373,24 @@ module bsu_commit_back_check
   // until its marker closes it without work or its token with work leaves the
   // scorer, which is when the former holds busy_q for that parity. The claim
   // moves along with the frame, and one term each counts it in the open frame,
-  // the cycle after its last write, the flush, a parked abort, the token in the
-  // window regs, a marker in the step queue or a token in the scorer.
-  localparam int unsigned CLAIM_TERMS = 5 + STEP_DEPTH + TOKENS;
+  // the cycle after its last write, the flush, each parked abort, the token in
+  // the window regs, a marker in the step queue or a token in the scorer. The
+  // counts are wide enough for every term at once.
+  localparam int unsigned STEP_TERMS = 4 + PARK_DEPTH;
+  localparam int unsigned TOKEN_TERMS = STEP_TERMS + STEP_DEPTH;
+  localparam int unsigned CLAIM_TERMS = TOKEN_TERMS + TOKENS;
+  localparam int unsigned CLAIM_W = $clog2(CLAIM_TERMS + 1);
 
   logic [CLAIM_TERMS-1:0] claim_terms;
   logic [CLAIM_TERMS-1:0] claim_parity;
-  logic [1:0][3:0]        claims;
+  logic [1:0][CLAIM_W-1:0] claims;
   logic [ STEP_DEPTH-1:0] step_next_in;
   logic [ STEP_DEPTH-1:0] step_column;
   logic                   tail_row_r;
 
   // W's part: its own claims, its steps in the queue, and whether W still
   // streams pixels or sweeps
-  logic [            3:0] own_claims;
+  logic [    CLAIM_W-1:0] own_claims;
   logic                   own_columns;
   logic                   own_marker;
   logic                   own_stream;
@@ -390,18 +405,20 @@ module bsu_commit_back_check
     claim_parity[1] = u_former.parity_q;
     claim_terms[2]  = u_former.flush_q;
     claim_parity[2] = u_former.flush_parity_q;
-    claim_terms[3]  = u_former.late_q && u_former.late_step_q.row_r_seen;
-    claim_parity[3] = u_former.late_step_q.parity;
-    claim_terms[4]  = u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work;
-    claim_parity[4] = u_former.u_regs.eof_q.parity;
+    claim_terms[3]  = u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work;
+    claim_parity[3] = u_former.u_regs.eof_q.parity;
+    for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
+      claim_terms[4+i]  = park_occupied[i] && u_former.park_tag_q[i].row_r_seen;
+      claim_parity[4+i] = u_former.park_tag_q[i].parity;
+    end
     for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
-      claim_terms[5+i]  = occupied[i] && (u_former.step_q[i].kind != 2'd0) &&
-                          u_former.step_q[i].row_r_seen;
-      claim_parity[5+i] = u_former.step_q[i].parity;
+      claim_terms[STEP_TERMS+i]  = occupied[i] && (u_former.step_q[i].kind != 2'd0) &&
+                                   u_former.step_q[i].row_r_seen;
+      claim_parity[STEP_TERMS+i] = u_former.step_q[i].parity;
     end
     for (int unsigned j = 0; j < TOKENS; j++) begin
-      claim_terms[5+STEP_DEPTH+j]  = (32'(token_count_q) > j) && token_work_q[j];
-      claim_parity[5+STEP_DEPTH+j] = token_parity_q[j];
+      claim_terms[TOKEN_TERMS+j]  = (32'(token_count_q) > j) && token_work_q[j];
+      claim_parity[TOKEN_TERMS+j] = token_parity_q[j];
     end
   end
 
@@ -420,7 +437,7 @@ module bsu_commit_back_check
   always_comb begin
     claims = '0;
     for (int unsigned i = 0; i < CLAIM_TERMS; i++) begin
-      if (claim_terms[i]) claims[claim_parity[i]] += 4'd1;
+      if (claim_terms[i]) claims[claim_parity[i]] += CLAIM_W'(1);
     end
 
     own_columns = 1'b0;
@@ -449,19 +466,24 @@ module bsu_commit_back_check
         end
       end
     end
-    own_stream = (pixels_q && !u_former.abort_done_q) || sweeps_q || parked_q;
+    own_stream = (pixels_q && !u_former.abort_done_q) || sweeps_q || parked;
 
-    own_claims = 4'(pixels_q && !u_former.abort_done_q && u_former.in_frame_q &&
-                    u_former.row_r_seen_q) +
-                 4'(sweeps_q && u_former.stat_end_q) + 4'(sweeps_q && u_former.flush_q) +
-                 4'(parked_q && u_former.late_q && u_former.late_step_q.row_r_seen) +
-                 4'(token_due_q && u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work);
+    own_claims = CLAIM_W'(pixels_q && !u_former.abort_done_q && u_former.in_frame_q &&
+                          u_former.row_r_seen_q) +
+                 CLAIM_W'(sweeps_q && u_former.stat_end_q) +
+                 CLAIM_W'(sweeps_q && u_former.flush_q) +
+                 CLAIM_W'(token_due_q && u_former.u_regs.eof_valid_q &&
+                          u_former.u_regs.eof_q.had_work);
+    for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
+      own_claims += CLAIM_W'(park_occupied[i] && park_mark_q[i] &&
+                             u_former.park_tag_q[i].row_r_seen);
+    end
     for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
-      own_claims += 4'(occupied[i] && mark_q[i] && !step_column[i] &&
-                       u_former.step_q[i].row_r_seen);
+      own_claims += CLAIM_W'(occupied[i] && mark_q[i] && !step_column[i] &&
+                             u_former.step_q[i].row_r_seen);
     end
     for (int unsigned j = 0; j < TOKENS; j++) begin
-      own_claims += 4'((32'(token_count_q) > j) && token_watched_q[j] && token_work_q[j]);
+      own_claims += CLAIM_W'((32'(token_count_q) > j) && token_watched_q[j] && token_work_q[j]);
     end
   end
 
@@ -524,20 +546,21 @@ module bsu_commit_back_check
   always_comb begin
     if (rst_ni) begin
       if (!chosen_q) begin
-        h_unchosen: assert (!pixels_q && !row_r_q && !sweeps_q && !parked_q && (mark_q == '0) &&
+        h_unchosen: assert (!pixels_q && !row_r_q && !sweeps_q && !parked && (mark_q == '0) &&
                             !window_q && !token_due_q && !live_q && !work_q && !read_q &&
                             !finished_q && (token_watched_q == '0) && !claim_q && !hold_q);
       end
       h_queue_count: assert (32'(u_former.count_q) <= STEP_DEPTH);
       h_queue_tail: assert (u_former.tail_q == 2'(u_former.head_q + u_former.count_q));
       if (u_former.flush_req_q) begin
-        h_sweep_room: assert ((32'(u_former.count_q) < STEP_DEPTH) && u_former.flush_q &&
+        h_sweep_room: assert ((32'(u_former.count_q) < STEP_DEPTH) &&
+                              (u_former.flush_q || u_former.stat_end_q) &&
                               (32'(u_former.sweep_q) < R));
       end
-      if (u_former.late_q) begin
-        h_late_step: assert ((u_former.late_step_q.kind == 2'd2) &&
-                             !u_former.late_step_q.row_r_seen);
-      end
+      h_park_depth: assert (u_former.PARK_DEPTH == PARK_DEPTH);
+      h_park_count: assert (32'(u_former.park_count_q) <= PARK_DEPTH);
+      h_park_tail: assert (u_former.park_tail_q ==
+                           PARK_IDX_W'(u_former.park_head_q + u_former.park_count_q));
 
       if (u_former.in_frame_q) h_stream_open: assert (u_stream.open_q);
       if (u_stream.open_q && !u_former.in_frame_q) h_stream_abort: assert (u_former.abort_done_q);
@@ -580,7 +603,7 @@ module bsu_commit_back_check
   for (genvar p = 0; p < 2; p++) begin : g_parity
     always_comb begin
       if (rst_ni) begin
-        h_claims_one: assert (claims[p] <= 4'd1);
+        h_claims_one: assert (claims[p] <= CLAIM_W'(1));
         h_claims_busy: assert (u_former.busy_q[p] == (claims[p] != '0));
       end
     end
@@ -589,7 +612,7 @@ module bsu_commit_back_check
   // W's stages
   always_comb begin
     if (rst_ni) begin
-      h_own_claims: assert (own_claims == 4'(claim_q));
+      h_own_claims: assert (own_claims == CLAIM_W'(claim_q));
       h_own_run: assert (!own_split);
       if (hold_q) begin
         h_hold_bank: assert (bank_view(bank[0][parity_q]) == expect_q);
@@ -613,11 +636,10 @@ module bsu_commit_back_check
                              (window_q || token_due_q || (token_watched_q != '0) || finished_q));
       end
       if (own_marker) h_marker_last: assert (!own_stream);
-      if (parked_q) begin
-        h_parked: assert (u_former.late_q && !u_former.late_step_q.row_r_seen && !sweeps_q &&
-                          (u_former.late_step_q.parity == parity_q) &&
-                          !(pixels_q && !u_former.abort_done_q));
+      if (parked) begin
+        h_parked: assert (u_former.late_q && !sweeps_q && !(pixels_q && !u_former.abort_done_q));
       end
+      h_parked_once: assert ((park_mark_q & (park_mark_q - 1'b1)) == '0);
       if (sweeps_q) begin
         h_sweeps: assert ((u_former.stat_end_q || u_former.flush_q) &&
                           (u_former.flush_q || (u_former.parity_q == parity_q)) &&
@@ -667,6 +689,18 @@ module bsu_commit_back_check
     end
   end
 
+  // Parked aborts are below row R, and W's carries W's parity
+  for (genvar i = 0; i < PARK_DEPTH; i++) begin : g_park
+    always_comb begin
+      if (rst_ni) begin
+        if (park_occupied[i]) h_park_row_r: assert (!u_former.park_tag_q[i].row_r_seen);
+        if (park_mark_q[i]) begin
+          h_park_own: assert (park_occupied[i] && (u_former.park_tag_q[i].parity == parity_q));
+        end
+      end
+    end
+  end
+
   for (genvar j = 0; j < TOKENS; j++) begin : g_token
     always_comb begin
       if (rst_ni) begin
@@ -688,6 +722,7 @@ module bsu_commit_back_check
       cover (own_token_done && work_q);
       cover (live_q && bank_load);
       cover (finished_q && work_q && bank_load && (bank_load_parity == parity_q));
+      cover (u_former.late_alloc && park_mark_q[PARK_IDX_W'(u_former.park_head_q + 1'b1)]);
     end
   end
 
