@@ -68,6 +68,12 @@ arrives, and a row R at full rate would pile up in the pixel FIFO. A write of th
 next frame's row k waits until sweep k has read that column, and such a waiting
 write gets its sweep column at once.
 
+With one head the sweeps use every free slot. The first column is read in the
+flush's setup cycle, and the next is requested in the cycle in which a pixel
+write or the previous column is granted. An abort that meets a flush owns no
+step. Its marker waits in an eight-entry queue and follows the flush's own
+marker in arrival order, while the next frame streams in behind the sweeps.
+
 Work items and the engine
 -------------------------
 

@@ -218,3 +218,67 @@ Second review
        run one pixel ahead.
      - Scenes ``rate_row_r_spare_*`` at R = 2 and former unit frame 15
        (build ``r2_e2_h4``).
+
+Review of the RTL
+-----------------
+
+A later reading of the RTL against the specification worked the same kind of
+cases through the head front end, the register file, the window former and
+the scheduler, and confirmed each finding in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - An abort that throws away a partial pixel counted its beats into
+       ``DISCARDED`` one per cycle from a backlog that drained only in cycles
+       without a discard. With a beat every cycle after an extra-echo abort,
+       a clear made after every discard still left up to ECHOES of them.
+     - wrong counter
+     - The ingress sends the count of each event cycle, and ``DISCARDED`` adds
+       it at once. The specification states the event cycle.
+     - Ingress and register-file unit tests, scene ``event_cycle``.
+   * - RR-2
+     - A second frame cut during one flush found the single parked-abort slot
+       taken and blocked the pixel FIFO until the flush ended, so the next
+       complete frame overflowed at the reference rate.
+     - frame lost
+     - Aborts that meet a flush wait in an eight-entry queue behind the
+       flush's own marker. A ninth forces the sweeps, as the specification
+       now says.
+     - Scene ``flush_aborts``, former unit frames 16 to 23, formal
+       ``commit_back``.
+   * - RR-3
+     - With one head, a sweep column and a pixel write took three cycles of
+       the line store, because a sweep could not be raised in the cycle of a
+       write, so equal frames back to back at ``P = 2`` overflowed.
+     - frame lost
+     - A sweep may be raised in the cycle of a pixel write or of the previous
+       sweep's grant, and the first column is read in the flush's setup cycle.
+     - Scenes ``b2b_equal`` and ``b2b_wider`` at one head, ``b2b_fastest``,
+       former unit builds with one head.
+   * - RR-4
+     - At three heads the RAM size is not a power of two. In simulation a
+       reset that starts low gives the flops no falling edge, so the slot
+       wheel and the heads' requests kept random values up to the first clock
+       edge and the RAM saw an address past its end.
+     - simulation only
+     - The line store holds the RAM request low during reset.
+     - Scenes ``stall_frame``, ``random_multihead`` and ``stats_frames`` at
+       three heads from start states that failed.
+   * - RR-5
+     - The specification did not say which cycle's ``ENABLE`` a beat sees, what
+       a frame start without FIFO room counts, that an abort marker takes a
+       FIFO place, or in which cycle an ingress event reaches its counters.
+     - specification gap
+     - Each is now stated in the Framing section of the specification.
+     - Scenes ``enable_edges``, ``ingress_framing`` and ``event_cycle``, the
+       register-header test's event-cycle sweep. The frame start without room
+       and the 7-pixel burst are not in the suite, because the model cannot
+       predict which beat finds the FIFO full.

@@ -481,9 +481,13 @@ run one pixel ahead and the last sweep ends as the new frame's row R-1 ends. A
 pixel that needs a column that is not swept yet gets that sweep at once.
 
 A sweep column and a pixel of the new frame share the head's line-store slot,
-which comes once in ``NUM_HEADS`` cycles. A frame that starts less than R line
-times of the previous frame after that frame's last line therefore keeps up
-only when its first R rows arrive at
+which comes once in ``NUM_HEADS`` cycles. A frame as wide as the one before
+needs no extra slot, because the write of its row k < R at column c waits for
+sweep k to read that column, so sweeps and writes pair up column by column at
+two slots per pixel, and the last sweep column is read before row R-1 ends.
+A narrower frame (``COLS < COLS_prev``) that starts less than R line times of
+the previous frame after that frame's last line keeps up only when its first R
+rows arrive at
 
 ``P >= NUM_HEADS x (2 + COLS_prev / COLS)``
 
@@ -507,6 +511,11 @@ At the reference rate with four heads the rule holds for any width ratio up to
 12. A frame that breaks the rule can overflow its pixel FIFO, which is counted
 as a head error like any other overflow. The rule only applies to a frame
 narrower than the one before it.
+
+Up to eight frames cut short while one flush runs are absorbed without holding
+the pixel FIFO, and their markers follow the flushed frame's own. A ninth such
+abort in one flush waits for the flush to end, which forces the remaining
+sweeps and can overflow the pixel FIFO.
 
 The engine budget of the general rule counts the flushed centers as well. In
 the first R rows of such a frame each pixel also releases ``COLS_prev / COLS``

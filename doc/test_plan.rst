@@ -371,7 +371,7 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - an abort of a frame that has no pixel in the former
      - ``error_matrix``, ``truncate_rows``, former unit test
    * - ``c_abort_waits_park``
-     - an abort that waits while another one is parked
+     - an abort parked while another one is parked
      - ``error_matrix``, ``errors``, former unit test
    * - ``c_bank_wait``
      - a frame start that waits for its bank
