@@ -261,8 +261,9 @@ the scheduler, and confirmed each finding in simulation.
      - frame lost
      - A sweep may be raised in the cycle of a pixel write or of the previous
        sweep's grant, and the first column is read in the flush's setup cycle.
-     - Scenes ``b2b_equal`` and ``b2b_wider`` at one head, ``b2b_fastest``,
-       former unit builds with one head.
+     - Scene ``b2b_fastest`` and former unit builds with one head. Denser
+       frames at one head and ``P = 2`` (``b2b_equal``, ``b2b_wider``,
+       ``b2b_fastest_dense``) still overflow, listed as known issues.
    * - RR-4
      - At three heads the RAM size is not a power of two. In simulation a
        reset that starts low gives the flops no falling edge, so the slot
