@@ -74,7 +74,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 300 of 342 runs pass (171 scene runs x 2 simulators); the 42 failing runs are the 21 listed known issues, 20 of them scenes that break the rate rule for narrower frames | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 374 of 420 runs pass (210 scene runs x 2 simulators); the 46 failing runs are the 23 listed known issues: 18 scenes that break the rate rule for narrower frames, 4 one-head cases at `P = 2` and the slow-head latency case | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -83,24 +83,24 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.364 ns by the layout estimate (8.05 ns reached); +1.917 ns with ideal clocks and no repair | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 119,290 cells (20,896 registers), 3.78 mm2 | `make synth` |
-| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +2.347 / +5.255 ns | `make pnr` |
-| same: hold slack slow / fast | at least 0 | +0.366 / +0.161 ns | `make pnr` |
-| same: cells, area, utilization, wire length | none set | 131,683 cells after routing (106,726 synthesized), 1.90 mm2 of cells plus 0.81 mm2 of macros in a 5.54 mm2 core, 40.2 % outside the macros, 5.61 m | `make pnr` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.424 ns by the layout estimate (7.99 ns reached); +1.804 ns with ideal clocks and no repair | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 123,801 cells (21,702 registers), 3.86 mm2 | `make synth` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.516 / +4.916 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.353 / +0.128 ns | `make pnr` |
+| same: cells, area, utilization, wire length | none set | 136,687 cells after routing (111,424 synthesized), 2.02 mm2 of cells plus 0.81 mm2 of macros in a 5.71 mm2 core, 41.3 % outside the macros, 5.97 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
-| line and branch coverage, every RTL file and in total | at least 90 % each | 100.0 % of lines (1,990) and 99.9 % of branches (834 of 835) in total; every file 100 % of lines and at least 99.2 % of branches (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 100.0 % of lines (2,013) and 99.9 % of branches (843 of 844) in total; every file 100 % of lines and at least 99.2 % of branches (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
-| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 54 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
+| formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
-Coverage per RTL file, from the same `make coverage` run (150 top-level and
-14 unit runs):
+Coverage per RTL file, from the same `make coverage` run (187 top-level and
+16 unit runs):
 
 | File | Lines | Branches |
 |---|---|---|
-| `bsu_window_former.sv` | 100 % (308) | 99.2 % (124 of 125) |
+| `bsu_window_former.sv` | 100 % (332) | 99.2 % (132 of 133) |
 | `bsu_scorer.sv` | 100 % (339) | 100 % (96) |
 | `bsu_scorer_lane.sv` | 100 % (73) | 100 % (21) |
 | `bsu_scheduler.sv` | 100 % (169) | 100 % (84) |
@@ -110,13 +110,13 @@ Coverage per RTL file, from the same `make coverage` run (150 top-level and
 | `bsu_egress.sv` | 100 % (30) | 100 % (8) |
 | `bsu_regfile_head.sv` | 100 % (149) | 100 % (64) |
 | `bsu_regfile.sv` | 100 % (59) | 100 % (19) |
-| `bsu_ingress.sv` | 100 % (88) | 100 % (40) |
+| `bsu_ingress.sv` | 100 % (87) | 100 % (41) |
 | `bsu_classifier.sv` | 100 % (67) | 100 % (34) |
 | `bsu_window_regs.sv` | 100 % (75) | 100 % (34) |
 | `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
 | `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
 | `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
-| total | 100 % (1,990) | 99.9 % (834 of 835) |
+| total | 100 % (2,013) | 99.9 % (843 of 844) |
 
 Proofs of `make formal`, with their reach (details and sizes in
 `formal/README.rst`):
@@ -138,16 +138,18 @@ Proofs of `make formal`, with their reach (details and sizes in
 The layout, sign-off and masking-quality figures were measured on the RTL as
 landed with this README.
 
-## Release 1.0
+## Release
 
-This is release 1.0 of the block. It holds every feature listed above, as the
+This release of the block holds every feature listed above, as the
 specification in `doc/interface.rst` describes it, and the results in the table
 were measured on it. `make -k ci` passed on a clean clone with an empty home
 folder (lint, test, elab, coverage, formal and mutants); its wall time on this
-eight-core machine was 26 minutes. `make pnr` and `make signoff` passed on the
-reduced build. No known issue corrupts a record or hangs the block. The failing
-scenes below lose a frame that is counted as a head error, outside a limit that
-the specification states.
+eight-core machine was 33 minutes, with `make pnr` and `make quality` running
+beside it for the first 15. `make pnr` and `make signoff` passed on the
+reduced build. No known issue corrupts a record or hangs the block. Every
+failing scene below loses a frame that is counted as a head error. Most of them
+lie outside a limit that the specification states, but the one-head cases at
+the fastest pixel rate lie inside it.
 
 ## Known issues
 
@@ -162,6 +164,10 @@ weakness, one line each with its reason. The main ones:
   listed because they expect no overflow. The rule counts line-store slots
   only, so a frame at its exact edge keeps little margin when the engine
   back-pressures the window former.
+- With one head at the fastest pixel rate (`P = 2`), dense frames right
+  behind the previous frame's flush, and a run of three or more frames cut
+  during one flush, can still overflow the pixel FIFO. Sparse frames at that
+  rate, and two or four heads at `2 x NUM_HEADS`, keep up.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
