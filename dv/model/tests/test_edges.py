@@ -19,24 +19,10 @@ from bsu_model.scenes.builder import scene_config
 from bsu_model.scenes.directed import pileup
 from bsu_model.scoring import score_frame
 
+from beat_lists import frames_of
+
 BUILDS = [Build(2, 512, 3, 2), Build(4, 512, 3, 1), Build(1, 64, 1, 2),
           Build(4, 1024, 4, 2)]
-
-
-def frames_of(beats):
-    """Pixels of every frame started in a beat list, as lists of Echo."""
-    frames = []
-    pixel = []
-    for beat in beats:
-        if beat.tuser & FRAME_START:
-            frames.append([])
-            pixel = []
-        pixel.append(Echo.unpack(beat.tdata))
-        if beat.tuser & PIXEL_END:
-            if frames:
-                frames[-1].append(pixel)
-            pixel = []
-    return frames
 
 
 def rows_of(records, wanted):
@@ -73,10 +59,6 @@ def test_commit_edge_changes_show_on_both_sides(build):
             f"step {number}: the first rows do not show the change"
 
 
-def classified(pixel, config):
-    return summarize(pixel, config)
-
-
 @pytest.mark.parametrize("build", BUILDS, ids=str)
 def test_commit_edge_classifier_switches_at_the_frame_start_beat(build):
     seed = 7
@@ -90,17 +72,17 @@ def test_commit_edge_classifier_switches_at_the_frame_start_beat(build):
         old, new = steps[number - 1], steps[number]
         first = frames[number][0]
         last = frames[number - 1][-1]
-        if classified(first, old) == classified(first, new):
+        if summarize(first, old) == summarize(first, new):
             continue
         switched += 1
         # The last pixel of the frame before has the same borderline beats,
         # so the two sides of the frame start are classified differently
-        assert classified(last, old) != classified(last, new)
+        assert summarize(last, old) != summarize(last, new)
         if old.itable != new.itable:
             continue
         # Pixel (0, 0) classified with the old set would change the
         # records of its neighbours
-        saturated = classified(first, old) is not None
+        saturated = summarize(first, old) is not None
         stand_in = [pileup(echo.range, echo.width) if saturated else
                     Echo(range=echo.range, amp=0, width=echo.width)
                     for echo in first]

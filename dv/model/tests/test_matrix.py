@@ -20,24 +20,10 @@ from bsu_model.scenes import build_scene, matrix
 from bsu_model.scenes.directed import true_echo
 from bsu_model.scoring import score_frame
 
+from beat_lists import frames_of
+
 TWO = Build(2, 512, 3, 2)
 ECHO = true_echo(300, 40)
-
-
-def frames_of(beats):
-    """Pixels of every frame of a beat list, as lists of Echo."""
-    frames = []
-    pixel = []
-    for beat in beats:
-        if beat.tuser & FRAME_START:
-            frames.append([])
-            pixel = []
-        pixel.append(matrix.Echo.unpack(beat.tdata))
-        if beat.tuser & PIXEL_END:
-            if frames:
-                frames[-1].append(pixel)
-            pixel = []
-    return frames
 
 
 def stats_of(scene, head, epoch=0):

@@ -9,6 +9,8 @@ from bsu_model.model import beat_cycles, run_scene
 from bsu_model.scene import Access, SceneError, read_scene, write_scene
 from bsu_model.scenes import build_scene, multihead
 
+from beat_lists import pixel_starts
+
 TWO = Build(2, 512, 3, 2)
 FOUR = Build(4, 512, 3, 2)
 
@@ -162,17 +164,6 @@ def test_r1_mixed_pixels(name):
     assert not scene.drops
     with pytest.raises(SceneError):
         build_scene(name, FOUR, 1)
-
-
-def pixel_starts(beats):
-    """Cycle of the first beat of every pixel."""
-    starts = []
-    new_pixel = True
-    for beat, cycle in zip(beats, beat_cycles(beats)):
-        if new_pixel:
-            starts.append(cycle)
-        new_pixel = bool(beat.tuser & PIXEL_END)
-    return starts
 
 
 @pytest.fixture

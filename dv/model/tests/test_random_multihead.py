@@ -13,10 +13,12 @@ from bsu_model.fields import (FRAME_START, LINE_END, PIXEL_END, PLACEHOLDER,
                               Echo)
 from bsu_model.ingress import (DISABLE, EXTRA_ECHO, LONG_FRAME, LONG_LINE,
                                OVERFLOW, SHORT_LINE, TRUNCATED, HeadIngress)
-from bsu_model.model import beat_cycles, run_scene
+from bsu_model.model import run_scene
 from bsu_model.regs import RegisterFile
 from bsu_model.scene import SceneError, read_scene, write_scene
 from bsu_model.scenes import build_scene, random_multihead
+
+from beat_lists import pixel_starts
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..",
                                     ".."))
@@ -68,17 +70,6 @@ def scene_and_events(name, build, seed):
         patch.setattr(HeadIngress, "enable_written", written)
         scene = build_scene(name, build, seed)
     return scene, events
-
-
-def pixel_starts(beats):
-    """Cycle of the first beat of every pixel."""
-    starts = []
-    new_pixel = True
-    for beat, cycle in zip(beats, beat_cycles(beats)):
-        if new_pixel:
-            starts.append(cycle)
-        new_pixel = bool(beat.tuser & PIXEL_END)
-    return starts
 
 
 # Scenes

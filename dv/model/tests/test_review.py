@@ -3,31 +3,17 @@
 from bsu_model import regs
 from bsu_model.arith import is_saturated
 from bsu_model.build import Build
-from bsu_model.fields import FRAME_START, LINE_END, PIXEL_END, Echo, Record
+from bsu_model.fields import FRAME_START, LINE_END, PIXEL_END, Record
 from bsu_model.model import beat_cycles
 from bsu_model.scenes import build_scene, review
 from bsu_model.scenes.builder import pixel_interval, scene_config
 from bsu_model.scoring import score_frame
 
+from beat_lists import frames_of
+
 ONE = Build(1, 512, 3, 2)
 FOUR = Build(4, 512, 3, 2)
 SEED = 71
-
-
-def frames_of(beats):
-    """Pixels from each frame start up to the next, stray ones included."""
-    frames = []
-    partial = []
-    for beat in beats:
-        if beat.tuser & FRAME_START:
-            frames.append([])
-            partial = []
-        partial.append(Echo.unpack(beat.tdata))
-        if beat.tuser & PIXEL_END:
-            if frames:
-                frames[-1].append(partial)
-            partial = []
-    return frames
 
 
 def records_by_frame(scene, head=0):
