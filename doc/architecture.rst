@@ -74,6 +74,29 @@ write or the previous column is granted. An abort that meets a flush owns no
 step. Its marker waits in an eight-entry queue and follows the flush's own
 marker in arrival order, while the next frame streams in behind the sweeps.
 
+Each head has its own former, built from four modules. The former proper owns
+the line-store port and the step queue, and decides in every cycle which pixel,
+sweep or marker takes them. It asks the flush module whether a pixel of the
+next frame may pass the sweeps yet (``swept``) and reads the sweep column,
+slots and statistics from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bsu_window_former``
+     - pixel FIFO handshake, frame parity and ring pointers, frame statistics,
+       busy bits of the two banks, line-store port, four-entry step queue
+   * - ``bsu_window_flush``
+     - flush state and sweep counters, line-time measure and pace credits,
+       step-balance DDA, flush statistics, the ``swept`` test and the slot
+       check behind it
+   * - ``bsu_window_park``
+     - eight-entry queue of abort markers parked behind a flush
+   * - ``bsu_window_regs``
+     - window register, final and early jobs, end-of-frame token
+
 Work items and the engine
 -------------------------
 

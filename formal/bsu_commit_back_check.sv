@@ -274,7 +274,7 @@ module bsu_commit_back_check
   assign own_step = (u_former.pix_read_gnt && pixels_q) ||
                     ((u_former.flush_read_gnt || u_former.flush_close) && sweeps_q) ||
                     (u_former.abort_now && pixels_q) ||
-                    (u_former.late_alloc && park_mark_q[u_former.park_head_q]);
+                    (u_former.late_alloc && park_mark_q[u_former.u_park.head_q]);
   assign own_pop = u_former.step_pop && mark_q[u_former.head_q];
 
   assign own_final = final_valid && window_q;
@@ -313,8 +313,8 @@ module bsu_commit_back_check
 
       if (own_end) sweeps_q <= 1'b1;
       else if (u_former.flush_close && sweeps_q) sweeps_q <= 1'b0;
-      if (u_former.late_alloc) park_mark_q[u_former.park_head_q] <= 1'b0;
-      if (u_former.abort_park && pixels_q) park_mark_q[u_former.park_tail_q] <= 1'b1;
+      if (u_former.late_alloc) park_mark_q[u_former.u_park.head_q] <= 1'b0;
+      if (u_former.abort_park && pixels_q) park_mark_q[u_former.u_park.tail_q] <= 1'b1;
 
       if (u_former.alloc) mark_q[u_former.tail_q] <= own_step;
 
@@ -348,8 +348,8 @@ module bsu_commit_back_check
       occupied[i] = (3'(2'(i - 32'(u_former.head_q))) < u_former.count_q);
     end
     for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
-      park_occupied[i] = (PARK_COUNT_W'(PARK_IDX_W'(i - 32'(u_former.park_head_q))) <
-                          u_former.park_count_q);
+      park_occupied[i] = (PARK_COUNT_W'(PARK_IDX_W'(i - 32'(u_former.u_park.head_q))) <
+                          u_former.u_park.count_q);
     end
   end
 
@@ -408,8 +408,8 @@ module bsu_commit_back_check
     claim_terms[3]  = u_former.u_regs.eof_valid_q && u_former.u_regs.eof_q.had_work;
     claim_parity[3] = u_former.u_regs.eof_q.parity;
     for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
-      claim_terms[4+i]  = park_occupied[i] && u_former.park_tag_q[i].row_r_seen;
-      claim_parity[4+i] = u_former.park_tag_q[i].parity;
+      claim_terms[4+i]  = park_occupied[i] && u_former.u_park.tag_q[i].row_r_seen;
+      claim_parity[4+i] = u_former.u_park.tag_q[i].parity;
     end
     for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
       claim_terms[STEP_TERMS+i]  = occupied[i] && (u_former.step_q[i].kind != 2'd0) &&
@@ -476,7 +476,7 @@ module bsu_commit_back_check
                           u_former.u_regs.eof_q.had_work);
     for (int unsigned i = 0; i < PARK_DEPTH; i++) begin
       own_claims += CLAIM_W'(park_occupied[i] && park_mark_q[i] &&
-                             u_former.park_tag_q[i].row_r_seen);
+                             u_former.u_park.tag_q[i].row_r_seen);
     end
     for (int unsigned i = 0; i < STEP_DEPTH; i++) begin
       own_claims += CLAIM_W'(occupied[i] && mark_q[i] && !step_column[i] &&
@@ -557,10 +557,10 @@ module bsu_commit_back_check
                               (u_former.flush_q || u_former.stat_end_q) &&
                               (32'(u_former.sweep_q) < R));
       end
-      h_park_depth: assert (u_former.PARK_DEPTH == PARK_DEPTH);
-      h_park_count: assert (32'(u_former.park_count_q) <= PARK_DEPTH);
-      h_park_tail: assert (u_former.park_tail_q ==
-                           PARK_IDX_W'(u_former.park_head_q + u_former.park_count_q));
+      h_park_depth: assert (u_former.u_park.DEPTH == PARK_DEPTH);
+      h_park_count: assert (32'(u_former.u_park.count_q) <= PARK_DEPTH);
+      h_park_tail: assert (u_former.u_park.tail_q ==
+                           PARK_IDX_W'(u_former.u_park.head_q + u_former.u_park.count_q));
 
       if (u_former.in_frame_q) h_stream_open: assert (u_stream.open_q);
       if (u_stream.open_q && !u_former.in_frame_q) h_stream_abort: assert (u_former.abort_done_q);
@@ -693,9 +693,9 @@ module bsu_commit_back_check
   for (genvar i = 0; i < PARK_DEPTH; i++) begin : g_park
     always_comb begin
       if (rst_ni) begin
-        if (park_occupied[i]) h_park_row_r: assert (!u_former.park_tag_q[i].row_r_seen);
+        if (park_occupied[i]) h_park_row_r: assert (!u_former.u_park.tag_q[i].row_r_seen);
         if (park_mark_q[i]) begin
-          h_park_own: assert (park_occupied[i] && (u_former.park_tag_q[i].parity == parity_q));
+          h_park_own: assert (park_occupied[i] && (u_former.u_park.tag_q[i].parity == parity_q));
         end
       end
     end
@@ -722,7 +722,7 @@ module bsu_commit_back_check
       cover (own_token_done && work_q);
       cover (live_q && bank_load);
       cover (finished_q && work_q && bank_load && (bank_load_parity == parity_q));
-      cover (u_former.late_alloc && park_mark_q[PARK_IDX_W'(u_former.park_head_q + 1'b1)]);
+      cover (u_former.late_alloc && park_mark_q[PARK_IDX_W'(u_former.u_park.head_q + 1'b1)]);
     end
   end
 

@@ -7,6 +7,8 @@ rtl/bsu_ingress.sv
 rtl/bsu_classifier.sv
 rtl/bsu_line_store.sv
 rtl/bsu_window_regs.sv
+rtl/bsu_window_flush.sv
+rtl/bsu_window_park.sv
 rtl/bsu_window_former.sv
 rtl/bsu_scheduler.sv
 rtl/bsu_scorer_lane.sv

@@ -1,11 +1,10 @@
 // We turn one head's pixel stream into window columns. Every pixel reads its column
 // word from the line store and then writes its own summary and center words into
 // the slots that two ring pointers name, and the words read reach bsu_window_regs
-// in issue order through a short step queue. After a frame's last line we sweep
-// the line store R more times while the next frame's first R rows are written
-// behind the sweeps. The sweeps keep the pace of that last line until the next
-// frame starts, and from then on keep step with its pixels, so that they end as
-// its row R-1 ends.
+// in issue order through a short step queue. After a frame's last line
+// bsu_window_flush sweeps the line store R more times, and the next frame's first
+// R rows are written behind the sweeps. An abort that meets a flush waits in
+// bsu_window_park until the flush's own marker is queued.
 
 `include "bsu_assert.svh"
 
@@ -79,21 +78,6 @@ module bsu_window_former
   // Aborts that meet a flush are parked until its own marker is queued. Eight
   // is a pixel FIFO's worth, and a ninth abort in one flush forces the sweeps.
   localparam int unsigned PARK_DEPTH = 8;
-  localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
-  localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
-  // Line times saturate near 11 ms. A slower head only gets a faster flush.
-  localparam int unsigned LINE_TIME_W = 20;
-  localparam int unsigned PACE_W = LINE_TIME_W + 1;
-  localparam logic [PACE_W:0] LINE_LEFT_MIN = (PACE_W + 1)'(1) - (PACE_W + 1)'(1 << LINE_TIME_W);
-  // The step balance runs from about -COLS^2 to R x COLS^2.
-  localparam int unsigned DDA_W = 2 * COUNT_W + 1;
-  // The pace and step accumulators add in two halves, and the carry out of the
-  // low half enters the high half a cycle later, so no carry chain runs their
-  // full width.
-  localparam int unsigned PACE_LOW_W = PACE_W / 2;
-  localparam int unsigned PACE_HIGH_W = PACE_W + 1 - PACE_LOW_W;
-  localparam int unsigned DDA_LOW_W = DDA_W / 2;
-  localparam int unsigned DDA_HIGH_W = DDA_W - DDA_LOW_W;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
   typedef summary_t [SPAN-1:0] column_t;
@@ -122,18 +106,6 @@ module bsu_window_former
     logic [STAT_W-1:0] sat_pixels;
   } step_t;
 
-  // Parked abort marker, control bits and counts apart
-  typedef struct packed {
-    logic   parity;
-    cause_e cause;
-    logic   row_r_seen;
-  } park_tag_t;
-
-  typedef struct packed {
-    logic [STAT_W-1:0] echoes_in;
-    logic [STAT_W-1:0] sat_pixels;
-  } park_stats_t;
-
   typedef struct packed {
     logic [IDX_W-1:0]     index;
     logic [SUM_PTR_W-1:0] sum_base;
@@ -144,14 +116,6 @@ module bsu_window_former
   function automatic logic [CTR_PTR_W-1:0] ctr_next(input logic [CTR_PTR_W-1:0] slot,
                                                     input logic [CTR_PTR_W-1:0] offset);
     return (CTR_SLOTS == 1) ? '0 : slot + offset;
-  endfunction
-
-  // Sign of a split accumulator whose low half carried last cycle. The high half
-  // never reaches its largest positive value, so a carry can only lift it from
-  // all ones to zero.
-  function automatic logic split_negative(input logic high_msb, input logic high_ones,
-                                          input logic carry);
-    return high_msb && !(high_ones && carry);
   endfunction
 
   function automatic logic [ECHO_CNT_W-1:0] valid_echoes(input centers_t centers);
@@ -169,141 +133,103 @@ module bsu_window_former
 
   // Pixel side state
 
-  logic                           parity_q;
-  logic                           in_frame_q;
-  logic                           row_r_seen_q;
-  logic        [   SUM_PTR_W-1:0] sum_ptr_q;
-  logic        [   CTR_PTR_W-1:0] ctr_ptr_q;
-  logic                           start_parity_q;
-  logic        [   SUM_PTR_W-1:0] start_sum_ptr_q;
-  logic        [   CTR_PTR_W-1:0] start_ctr_ptr_q;
-  logic        [      STAT_W-1:0] echoes_in_q;
-  logic        [      STAT_W-1:0] sat_pixels_q;
-  logic                           abort_done_q;
-  logic                           read_done_q;
-  logic        [        PACE_W:0] line_left_q;
-  logic        [             1:0] busy_q;
+  logic                       parity_q;
+  logic                       in_frame_q;
+  logic                       row_r_seen_q;
+  logic      [ SUM_PTR_W-1:0] sum_ptr_q;
+  logic      [ CTR_PTR_W-1:0] ctr_ptr_q;
+  logic                       start_parity_q;
+  logic      [ SUM_PTR_W-1:0] start_sum_ptr_q;
+  logic      [ CTR_PTR_W-1:0] start_ctr_ptr_q;
+  logic      [    STAT_W-1:0] echoes_in_q;
+  logic      [    STAT_W-1:0] sat_pixels_q;
+  logic                       abort_done_q;
+  logic                       read_done_q;
+  logic      [           1:0] busy_q;
 
   // Pixel written last cycle, for the statistics and the flush steps
-  logic                           stat_valid_q;
-  logic                           stat_start_q;
-  logic                           stat_first_q;
-  logic                           stat_end_q;
-  logic                           stat_done_q;
-  logic        [  ECHO_CNT_W-1:0] stat_echoes_q;
-  logic                           stat_sat_q;
+  logic                       stat_valid_q;
+  logic                       stat_start_q;
+  logic                       stat_first_q;
+  logic                       stat_end_q;
+  logic                       stat_done_q;
+  logic      [ECHO_CNT_W-1:0] stat_echoes_q;
+  logic                       stat_sat_q;
 
   // Aborts parked behind a flush
-  park_tag_t   [  PARK_DEPTH-1:0] park_tag_q;
-  park_stats_t [  PARK_DEPTH-1:0] park_stats_q;
-  logic        [  PARK_IDX_W-1:0] park_head_q;
-  logic        [  PARK_IDX_W-1:0] park_tail_q;
-  logic        [PARK_COUNT_W-1:0] park_count_q;
-  logic                           late_q;
-  logic                           park_full;
-  step_t                          late_step;
-  logic                           late_alloc;
+  logic                       late_q;
+  logic                       park_full;
+  logic                       late_parity;
+  cause_e                     late_cause;
+  logic                       late_row_r_seen;
+  logic      [    STAT_W-1:0] late_echoes_in;
+  logic      [    STAT_W-1:0] late_sat_pixels;
+  step_t                      late_step;
+  logic                       late_alloc;
 
-  // Flush side state
-  logic                           flush_q;
-  logic                           flush_parity_q;
-  logic        [   SUM_PTR_W-1:0] flush_sum_ptr_q;
-  logic        [   CTR_PTR_W-1:0] flush_ctr_ptr_q;
-  logic        [     SWEEP_W-1:0] sweep_q;
-  logic        [       COL_W-1:0] sweep_col_q;
-  logic        [     COUNT_W-1:0] flush_cols_q;
-  logic        [       COL_W-1:0] flush_last_col_q;
-  logic                           flush_req_q;
-  logic                           flush_req_new_q;
-  logic                           credit_q;
-  logic        [        PACE_W:0] pace_back_q;
-  logic        [  PACE_LOW_W-1:0] pace_low_q;
-  logic        [ PACE_HIGH_W-1:0] pace_high_q;
-  logic                           pace_carry_q;
-  logic                           dda_on_q;
-  logic        [       DDA_W-1:0] dda_cost_q;
-  logic        [       DDA_W-1:0] dda_net_q;
-  logic        [   DDA_LOW_W-1:0] dda_low_q;
-  logic        [  DDA_HIGH_W-1:0] dda_high_q;
-  logic                           dda_carry_q;
-  logic        [   DDA_LOW_W-1:0] dda_pair_low_q;
-  logic        [  DDA_HIGH_W-1:0] dda_pair_high_q;
-  logic                           dda_pair_carry_q;
-  logic        [      STAT_W-1:0] flush_echoes_q;
-  logic        [      STAT_W-1:0] flush_sat_q;
+  // Flush sweeps. The flush's registers keep their names on this side, so the
+  // checks and the testbenches find them where they always were.
+  logic                       flush_q;
+  logic                       flush_parity_q;
+  logic      [   COUNT_W-1:0] flush_rows;
+  logic      [ SUM_PTR_W-1:0] flush_sum_ptr_q;
+  logic      [ CTR_PTR_W-1:0] flush_ctr_ptr_q;
+  logic      [   SWEEP_W-1:0] sweep_q;
+  logic      [     COL_W-1:0] sweep_col_q;
+  logic                       sweep_last_col;
+  logic                       flush_req_q;
+  logic                       flush_read_gnt;
+  logic                       flush_close;
+  logic      [    STAT_W-1:0] flush_echoes_q;
+  logic      [    STAT_W-1:0] flush_sat_q;
 
   // Step queue
-  step_t       [  STEP_DEPTH-1:0] step_q;
-  column_t     [  STEP_DEPTH-1:0] column_q;
-  centers_t    [  STEP_DEPTH-1:0] centers_q;
-  logic        [  STEP_DEPTH-1:0] filled_q;
-  logic        [       IDX_W-1:0] head_q;
-  logic        [       IDX_W-1:0] tail_q;
-  logic        [   COUNT_Q_W-1:0] count_q;
-  logic                           queue_room;
-  read_tag_t                      tag_d;
-  read_tag_t   [             1:0] tag_q;
-  logic        [             1:0] tag_valid_q;
+  step_t     [STEP_DEPTH-1:0] step_q;
+  column_t   [STEP_DEPTH-1:0] column_q;
+  centers_t  [STEP_DEPTH-1:0] centers_q;
+  logic      [STEP_DEPTH-1:0] filled_q;
+  logic      [     IDX_W-1:0] head_q;
+  logic      [     IDX_W-1:0] tail_q;
+  logic      [ COUNT_Q_W-1:0] count_q;
+  logic                       queue_room;
+  logic                       queue_room_next;
+  read_tag_t                  tag_d;
+  read_tag_t [           1:0] tag_q;
+  logic      [           1:0] tag_valid_q;
 
   // Head entry decode
-  logic                           abort_pending;
-  logic                           pixel_pending;
-  logic                           center_row;
-  logic                           swept;
-  logic                           pixel_go;
-  logic                           pix_req;
-  logic                           pix_read;
-  logic                           pix_read_gnt;
-  logic                           pix_write_gnt;
-  logic                           abort_now;
-  logic                           abort_park;
-  logic                           abort_go;
-  step_t                          abort_step;
-  logic                           frame_done;
-  logic                           waits_on_flush;
-  logic        [  ECHO_CNT_W-1:0] pix_echo_count;
-  logic        [   SUM_PTR_W-1:0] sum_ptr_next;
-  logic        [   CTR_PTR_W-1:0] ctr_ptr_next;
-  geom_t                          geom;
-  geom_t                          flush_geom;
-
-  // Flush decode
-  logic                           flush_reads_left;
-  logic                           flush_paced;
-  logic                           flush_paced_next;
-  logic                           sweep_more;
-  logic                           sweep_serves;
-  logic                           queue_room_next;
-  logic                           flush_raise;
-  logic                           flush_read_gnt;
-  logic                           flush_close;
-  logic                           sweep_last_col;
-  logic                           pace_tick;
-  logic        [        PACE_W:0] line_back;
-  logic        [        PACE_W:0] pace_step;
-  logic        [    PACE_LOW_W:0] pace_low_sum;
-  logic                           dda_start;
-  logic                           dda_spend;
-  logic        [       DDA_W-1:0] dda_step;
-  logic        [     DDA_LOW_W:0] dda_low_sum;
-  logic        [       DDA_W-1:0] dda_net;
-  logic        [       DDA_W-1:0] dda_first;
-  logic                           dda_ready;
-  logic                           dda_pair_ready;
-  logic        [     DDA_LOW_W:0] dda_pair_low_sum;
+  logic                       abort_pending;
+  logic                       pixel_pending;
+  logic                       center_row;
+  logic                       swept;
+  logic                       pixel_go;
+  logic                       pix_req;
+  logic                       pix_read;
+  logic                       pix_read_gnt;
+  logic                       pix_write_gnt;
+  logic                       abort_now;
+  logic                       abort_park;
+  logic                       abort_go;
+  step_t                      abort_step;
+  logic                       frame_done;
+  logic                       waits_on_flush;
+  logic      [ECHO_CNT_W-1:0] pix_echo_count;
+  logic      [ SUM_PTR_W-1:0] sum_ptr_next;
+  logic      [ CTR_PTR_W-1:0] ctr_ptr_next;
+  geom_t                      geom;
 
   // Queue traffic
-  logic                           alloc;
-  step_t                          alloc_step;
-  summary_t                       alloc_summary;
-  logic                           step_valid;
-  logic                           step_pop;
-  logic                           close_valid;
-  logic                           close_parity;
+  logic                       alloc;
+  step_t                      alloc_step;
+  summary_t                   alloc_summary;
+  logic                       step_valid;
+  logic                       step_pop;
+  logic                       close_valid;
+  logic                       close_parity;
 
   assign geom = bank_i[parity_q].geom;
-  assign flush_geom = bank_i[flush_parity_q].geom;
   assign queue_room = (32'(count_q) < STEP_DEPTH);
+  assign queue_room_next = (32'(count_q) + 1 < STEP_DEPTH + 32'(step_pop));
   assign pix_echo_count = valid_echoes(pix_echoes_i);
   assign sum_ptr_next = sum_ptr_q + 1'b1;
   assign ctr_ptr_next = ctr_next(ctr_ptr_q, CTR_PTR_W'(1));
@@ -313,13 +239,6 @@ module bsu_window_former
   assign abort_pending = pix_valid_i && pix_hdr_i.abort_valid && !abort_done_q;
   assign pixel_pending = pix_valid_i && pix_hdr_i.pixel_valid && !abort_pending;
   assign center_row = (32'(pix_hdr_i.row) >= R);
-
-  // A new row k below R may overwrite column c only after flush sweep k read it.
-  // The flush is set up in the cycle after the frame's last write, and pixels
-  // wait in that cycle, which at most reads the first sweep column.
-  assign swept = !stat_end_q &&
-                 (!flush_q || (32'(sweep_q) > 32'(pix_hdr_i.row)) ||
-                  ((32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q > pix_hdr_i.col)));
 
   always_comb begin
     if (pix_hdr_i.frame_start) begin
@@ -438,19 +357,6 @@ module bsu_window_former
     end
   end
 
-  // Width less line time, counted down from the write of a line's first pixel.
-  // At a frame end it holds the last line's excess over its width as a
-  // negative number.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_left_q <= '0;
-    end else if (stat_valid_q && stat_first_q) begin
-      line_left_q <= (PACE_W + 1)'(geom.cols) - 1'b1;
-    end else if (line_left_q != LINE_LEFT_MIN) begin
-      line_left_q <= line_left_q - 1'b1;
-    end
-  end
-
   // Banks in use. A parity stays busy from the first job-bearing row of its
   // frame until that frame's token has left the scorer, or until the frame
   // closes without work.
@@ -471,196 +377,55 @@ module bsu_window_former
 
   // Flush sweeps
 
-  assign flush_reads_left = flush_q && (32'(sweep_q) < R);
-  assign sweep_last_col = (sweep_col_q == flush_last_col_q);
-
-  // Until the next frame starts, a sweep column needs a pace credit. Once it
-  // streams, the step balance decides. A pixel or abort that waits for a sweep
-  // gets it at once in both cases, or the two sides would wait for each other.
-  assign flush_paced = in_frame_q ? dda_ready : credit_q;
-
-  // With one head the line store has a slot every cycle, so we also raise the
-  // next sweep in the cycle of a pixel write grant or of a sweep grant, and it
-  // takes the very next slot. A raise at a sweep grant must leave the slot to a
-  // pixel that could go, or that this grant lets go. It is never forced, and it
-  // needs room for both columns after this cycle's pop. When the granted
-  // column is paid in this cycle we check the balance less two columns.
-  assign sweep_more = !sweep_last_col || (32'(sweep_q) + 1 < R);
-  assign sweep_serves = (32'(sweep_q) == 32'(pix_hdr_i.row)) && (sweep_col_q == pix_hdr_i.col);
-  assign queue_room_next = (32'(count_q) + 1 < STEP_DEPTH + 32'(step_pop));
-  assign flush_paced_next = !in_frame_q ? credit_q : dda_spend ? dda_pair_ready : dda_ready;
-  assign flush_raise = flush_reads_left &&
-                       ((!flush_req_q && queue_room && (!pix_req || pix_write_gnt) &&
-                         (flush_paced || waits_on_flush)) ||
-                        (flush_read_gnt && sweep_more && queue_room_next && flush_paced_next &&
-                         !(pixel_pending && (pixel_go || sweep_serves))));
-  assign flush_read_gnt = flush_req_q && ls_gnt_i;
-  assign flush_close = flush_q && !flush_reads_left && queue_room;
-
-  // Pacing: COLS credits per measured line time. The accumulator holds the
-  // credit phase minus the line's excess over its width, so its sign alone
-  // says whether a credit is due.
-  assign pace_tick = !split_negative(pace_high_q[PACE_HIGH_W-1], &pace_high_q, pace_carry_q);
-  assign pace_step = pace_tick ? pace_back_q : (PACE_W + 1)'(flush_cols_q);
-  assign pace_low_sum = {1'b0, pace_low_q} + {1'b0, pace_step[PACE_LOW_W-1:0]};
-
-  // A line never counts shorter than its width, so one credit a cycle at most
-  assign line_back = line_left_q[PACE_W] ? line_left_q : '0;
-
-  // Step balance: every pixel of the next frame earns the flushed width and
-  // every sweep column costs the new width, so R x COLS_new pixels pay for
-  // R x COLS_old columns. We hold the balance less one column's cost, from the
-  // count of the frame's first pixel on, and sweeps forced by a waiting pixel
-  // are paid too. A column is paid in the first cycle of its request, because
-  // the grant depends on the pixel's own request. A second accumulator holds
-  // the balance less two columns' cost, for a raise before the payment is in.
-  // The first pixel earns twice, so the sweeps run one pixel ahead and use the
-  // spare slots of row R-1. Paid only as it arrives, the last pixel's columns
-  // would take COLS_old / COLS_new slots after row R-1 ends, and a row R at
-  // full rate would pile up in the pixel FIFO behind them (16 pixels for a
-  // 16-column frame after a 512-column one).
-  assign dda_start = flush_q && in_frame_q && stat_valid_q && stat_start_q;
-  assign dda_spend = flush_req_q && flush_req_new_q && dda_on_q;
-  assign dda_net = DDA_W'(flush_cols_q) - DDA_W'(geom.cols);
-  assign dda_first = DDA_W'({flush_cols_q, 1'b0}) - DDA_W'(geom.cols);
-  assign dda_ready = dda_on_q && !split_negative(
-      dda_high_q[DDA_HIGH_W-1], &dda_high_q, dda_carry_q
+  bsu_window_flush #(
+      .KERNEL_RADIUS(KERNEL_RADIUS),
+      .SUM_PTR_W    (SUM_PTR_W),
+      .CTR_PTR_W    (CTR_PTR_W),
+      .SWEEP_W      (SWEEP_W)
+  ) u_flush (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bank_i           (bank_i),
+      .in_frame_i       (in_frame_q),
+      .parity_i         (parity_q),
+      .cols_i           (geom.cols),
+      .sum_ptr_i        (sum_ptr_q),
+      .ctr_ptr_i        (ctr_ptr_q),
+      .sum_ptr_next_i   (sum_ptr_next),
+      .ctr_ptr_next_i   (ctr_ptr_next),
+      .pix_row_i        (pix_hdr_i.row),
+      .pix_col_i        (pix_hdr_i.col),
+      .pixel_pending_i  (pixel_pending),
+      .pixel_go_i       (pixel_go),
+      .pix_req_i        (pix_req),
+      .pix_write_gnt_i  (pix_write_gnt),
+      .frame_done_i     (frame_done),
+      .waits_on_flush_i (waits_on_flush),
+      .stat_valid_i     (stat_valid_q),
+      .stat_start_i     (stat_start_q),
+      .stat_first_i     (stat_first_q),
+      .stat_end_i       (stat_end_q),
+      .stat_done_i      (stat_done_q),
+      .echoes_in_i      (echoes_in_q),
+      .sat_pixels_i     (sat_pixels_q),
+      .queue_room_i     (queue_room),
+      .queue_room_next_i(queue_room_next),
+      .ls_gnt_i         (ls_gnt_i),
+      .flush_o          (flush_q),
+      .flush_parity_o   (flush_parity_q),
+      .flush_rows_o     (flush_rows),
+      .flush_sum_ptr_o  (flush_sum_ptr_q),
+      .flush_ctr_ptr_o  (flush_ctr_ptr_q),
+      .sweep_o          (sweep_q),
+      .sweep_col_o      (sweep_col_q),
+      .sweep_last_col_o (sweep_last_col),
+      .swept_o          (swept),
+      .sweep_req_o      (flush_req_q),
+      .sweep_gnt_o      (flush_read_gnt),
+      .flush_close_o    (flush_close),
+      .flush_echoes_o   (flush_echoes_q),
+      .flush_sat_o      (flush_sat_q)
   );
-  assign dda_pair_ready = dda_on_q && !split_negative(
-      dda_pair_high_q[DDA_HIGH_W-1], &dda_pair_high_q, dda_pair_carry_q
-  );
-
-  always_comb begin
-    case ({
-      stat_valid_q, dda_spend
-    })
-      2'b10:   dda_step = DDA_W'(flush_cols_q);
-      2'b01:   dda_step = dda_cost_q;
-      2'b11:   dda_step = dda_net_q;
-      default: dda_step = '0;
-    endcase
-  end
-
-  assign dda_low_sum = {1'b0, dda_low_q} + {1'b0, dda_step[DDA_LOW_W-1:0]};
-  assign dda_pair_low_sum = {1'b0, dda_pair_low_q} + {1'b0, dda_step[DDA_LOW_W-1:0]};
-
-  // First cycle of a request
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_req_new_q <= 1'b0;
-    else flush_req_new_q <= (frame_done && queue_room) || flush_raise;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dda_on_q    <= 1'b0;
-      dda_cost_q  <= '0;
-      dda_net_q   <= '0;
-      dda_low_q   <= '0;
-      dda_high_q  <= '0;
-      dda_carry_q <= 1'b0;
-      dda_pair_low_q   <= '0;
-      dda_pair_high_q  <= '0;
-      dda_pair_carry_q <= 1'b0;
-    end else if (!flush_q || !in_frame_q) begin
-      dda_on_q <= 1'b0;
-    end else if (dda_start) begin
-      dda_on_q    <= 1'b1;
-      dda_cost_q  <= -DDA_W'(geom.cols);
-      dda_net_q   <= dda_net;
-      dda_low_q   <= dda_first[DDA_LOW_W-1:0];
-      dda_high_q  <= dda_first[DDA_W-1:DDA_LOW_W];
-      dda_carry_q <= 1'b0;
-      {dda_pair_high_q, dda_pair_low_q} <= {dda_net[DDA_W-2:0], 1'b0};
-      dda_pair_carry_q <= 1'b0;
-    end else if (dda_on_q) begin
-      dda_low_q <= dda_low_sum[DDA_LOW_W-1:0];
-      dda_high_q <= dda_high_q + dda_step[DDA_W-1:DDA_LOW_W] + DDA_HIGH_W'(dda_carry_q);
-      dda_carry_q <= dda_low_sum[DDA_LOW_W];
-      dda_pair_low_q <= dda_pair_low_sum[DDA_LOW_W-1:0];
-      dda_pair_high_q <= dda_pair_high_q + dda_step[DDA_W-1:DDA_LOW_W] +
-          DDA_HIGH_W'(dda_pair_carry_q);
-      dda_pair_carry_q <= dda_pair_low_sum[DDA_LOW_W];
-    end
-  end
-
-  // The flush's geometry and slots are taken at the frame's last write, and its
-  // first sweep column is requested then too, so it is read in the setup cycle
-  // that no pixel may use. With one head that cycle would otherwise be lost
-  // for every frame. The request needs queue room now, because nothing else
-  // allocates before its grant.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q          <= 1'b0;
-      flush_parity_q   <= 1'b0;
-      flush_sum_ptr_q  <= '0;
-      flush_ctr_ptr_q  <= '0;
-      flush_cols_q     <= '0;
-      flush_last_col_q <= '0;
-      sweep_q          <= '0;
-      sweep_col_q      <= '0;
-      flush_req_q      <= 1'b0;
-      credit_q         <= 1'b0;
-      pace_back_q      <= '0;
-      pace_low_q       <= '0;
-      pace_high_q      <= '0;
-      pace_carry_q     <= 1'b0;
-    end else begin
-      if (frame_done) begin
-        flush_parity_q   <= parity_q;
-        flush_sum_ptr_q  <= sum_ptr_next;
-        flush_ctr_ptr_q  <= ctr_ptr_next;
-        flush_cols_q     <= geom.cols;
-        flush_last_col_q <= COL_W'(geom.cols - 1'b1);
-        sweep_q          <= '0;
-        sweep_col_q      <= '0;
-      end else if (flush_read_gnt) begin
-        if (sweep_last_col) begin
-          sweep_q     <= sweep_q + 1'b1;
-          sweep_col_q <= '0;
-        end else begin
-          sweep_col_q <= sweep_col_q + 1'b1;
-        end
-      end
-
-      if ((frame_done && queue_room) || flush_raise) begin
-        flush_req_q <= 1'b1;
-      end else if (flush_read_gnt) begin
-        flush_req_q <= 1'b0;
-      end
-
-      if (stat_end_q) begin
-        flush_q      <= 1'b1;
-        credit_q     <= 1'b1;
-        pace_back_q  <= line_back;
-        pace_low_q   <= line_back[PACE_LOW_W-1:0];
-        pace_high_q  <= line_back[PACE_W:PACE_LOW_W];
-        pace_carry_q <= 1'b0;
-      end else if (flush_q) begin
-        if (pace_tick) begin
-          credit_q <= 1'b1;
-        end else if (flush_raise) begin
-          credit_q <= 1'b0;
-        end
-        pace_low_q   <= pace_low_sum[PACE_LOW_W-1:0];
-        pace_high_q  <= pace_high_q + pace_step[PACE_W:PACE_LOW_W] + PACE_HIGH_W'(pace_carry_q);
-        pace_carry_q <= pace_low_sum[PACE_LOW_W];
-
-        if (flush_close) flush_q <= 1'b0;
-      end
-    end
-  end
-
-  // Flush statistics, two cycles behind the frame end. The flush closes R lines
-  // later at the earliest.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_echoes_q <= '0;
-      flush_sat_q    <= '0;
-    end else if (stat_done_q) begin
-      flush_echoes_q <= echoes_in_q;
-      flush_sat_q    <= sat_pixels_q;
-    end
-  end
 
   // Abort markers
   always_comb begin
@@ -673,37 +438,36 @@ module bsu_window_former
     abort_step.sat_pixels = in_frame_q ? sat_pixels_q : '0;
   end
 
-  assign late_q = (park_count_q != '0);
-  assign park_full = (32'(park_count_q) == PARK_DEPTH);
+  // Parked aborts
+  bsu_window_park #(
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (abort_park),
+      .push_parity_i(abort_step.parity),
+      .push_cause_i (abort_step.cause),
+      .push_row_r_i (abort_step.row_r_seen),
+      .push_echoes_i(abort_step.echoes_in),
+      .push_sat_i   (abort_step.sat_pixels),
+      .full_o       (park_full),
+      .pop_i        (late_alloc),
+      .waiting_o    (late_q),
+      .head_parity_o(late_parity),
+      .head_cause_o (late_cause),
+      .head_row_r_o (late_row_r_seen),
+      .head_echoes_o(late_echoes_in),
+      .head_sat_o   (late_sat_pixels)
+  );
 
   always_comb begin
     late_step            = '0;
     late_step.kind       = STEP_ABORT;
-    late_step.parity     = park_tag_q[park_head_q].parity;
-    late_step.cause      = park_tag_q[park_head_q].cause;
-    late_step.row_r_seen = park_tag_q[park_head_q].row_r_seen;
-    late_step.echoes_in  = park_stats_q[park_head_q].echoes_in;
-    late_step.sat_pixels = park_stats_q[park_head_q].sat_pixels;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_head_q  <= '0;
-      park_tail_q  <= '0;
-      park_count_q <= '0;
-    end else begin
-      if (abort_park) park_tail_q <= PARK_IDX_W'(park_tail_q + 1'b1);
-      if (late_alloc) park_head_q <= PARK_IDX_W'(park_head_q + 1'b1);
-      park_count_q <= park_count_q + PARK_COUNT_W'(abort_park) - PARK_COUNT_W'(late_alloc);
-    end
-  end
-
-  // Parked markers, not reset
-  always_ff @(posedge clk_i) begin
-    if (abort_park) begin
-      park_tag_q[park_tail_q]   <= '{abort_step.parity, abort_step.cause, abort_step.row_r_seen};
-      park_stats_q[park_tail_q] <= '{abort_step.echoes_in, abort_step.sat_pixels};
-    end
+    late_step.parity     = late_parity;
+    late_step.cause      = late_cause;
+    late_step.row_r_seen = late_row_r_seen;
+    late_step.echoes_in  = late_echoes_in;
+    late_step.sat_pixels = late_sat_pixels;
   end
 
   // Line store port
@@ -741,7 +505,7 @@ module bsu_window_former
       alloc_step.kind     = STEP_COLUMN;
       alloc_step.line_end = sweep_last_col;
       alloc_step.parity   = flush_parity_q;
-      alloc_step.row      = ROW_W'(flush_geom.rows + COUNT_W'(sweep_q) - COUNT_W'(R));
+      alloc_step.row      = ROW_W'(flush_rows + COUNT_W'(sweep_q) - COUNT_W'(R));
       alloc_step.col      = sweep_col_q - COL_W'(R);
       tag_d.sum_base      = flush_sum_ptr_q + SUM_PTR_W'(sweep_q);
       tag_d.ctr_slot      = ctr_next(flush_ctr_ptr_q, CTR_PTR_W'(sweep_q));
@@ -892,9 +656,6 @@ module bsu_window_former
   `BSU_ASSERT(a_write_in_line,
               (pix_req && ls_we_o && !pix_hdr_i.frame_start) |-> (32'(ls_addr_o) < 32'(geom.cols)),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_sweep_in_line, flush_req_q |-> (32'(sweep_col_q) < 32'(flush_geom.cols)), clk_i,
-              rst_ni)
-  `BSU_ASSERT(a_flush_width, flush_q |-> (flush_cols_q == flush_geom.cols), clk_i, rst_ni)
   `BSU_ASSERT(a_ring_range, (32'(sum_ptr_q) < SUM_SLOTS) && (32'(ctr_ptr_q) < CTR_SLOTS), clk_i,
               rst_ni)
   `BSU_ASSERT(a_read_return, ls_rvalid_i == tag_valid_q[1], clk_i, rst_ni)
@@ -910,14 +671,12 @@ module bsu_window_former
   `BSU_ASSERT(a_alloc_abort, abort_now |-> (alloc_step == abort_step), clk_i, rst_ni)
   `BSU_ASSERT(a_alloc_eof, flush_close |-> (alloc_step.kind == STEP_EOF), clk_i, rst_ni)
   `BSU_ASSERT(a_alloc_late, late_alloc |-> (alloc_step == late_step), clk_i, rst_ni)
-  `BSU_ASSERT(a_park_count, 32'(park_count_q) <= PARK_DEPTH, clk_i, rst_ni)
   `BSU_ASSERT(a_park_below_r, abort_park |-> !abort_step.row_r_seen, clk_i, rst_ni)
   `BSU_ASSERT(a_park_before_flush, frame_done |-> !late_q, clk_i, rst_ni)
   `BSU_ASSERT(a_park_before_jobs, pix_read_gnt |-> !late_q, clk_i, rst_ni)
   `BSU_ASSERT(a_queue_pop, step_pop |-> step_valid, clk_i, rst_ni)
 
   // Frames
-  `BSU_ASSERT(a_one_flush, frame_done |-> !flush_q, clk_i, rst_ni)
   `BSU_ASSERT(a_flush_setup, stat_end_q |-> !pix_write_gnt, clk_i, rst_ni)
   `BSU_ASSERT(a_bank_free, bank_load_o |-> !busy_q[bank_load_parity_o], clk_i, rst_ni)
   `BSU_ASSERT(a_done_busy, (eof_done_i && eof_done_work_i) |-> busy_q[eof_done_parity_i], clk_i,
@@ -926,46 +685,13 @@ module bsu_window_former
   // Cases worth seeing
   `BSU_COVER(cov_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
   `BSU_COVER(cov_abort_behind_flush, abort_park, clk_i, rst_ni)
-  `BSU_COVER(cov_flush_dda, flush_raise && dda_ready && !waits_on_flush, clk_i, rst_ni)
   `BSU_COVER(c_abort_waits_park, abort_park && late_q, clk_i, rst_ni)
   `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
   `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
   `BSU_COVER(c_bank_wait, pixel_pending && pix_hdr_i.frame_start && busy_q[!parity_q], clk_i,
              rst_ni)
-  `BSU_COVER(c_forced_step, flush_raise && !flush_paced, clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
-  // Slot reuse against flush progress, counted apart from the sweep counters.
-  // Summary slot k past the flush base holds a row that sweeps 0..k still read,
-  // and center slot k a row that sweep k reads. Columns past the flushed
-  // frame's width are never read, so a wider next frame may write them at once.
-  int unsigned flush_reads;
-  int unsigned sum_need;
-  int unsigned ctr_need;
-  logic        slot_in_sweep;
-  logic        slot_swept;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) flush_reads <= 0;
-    else if (frame_done) flush_reads <= 0;
-    else if (flush_read_gnt) flush_reads <= flush_reads + 1;
-  end
-
-  always_comb begin
-    int unsigned sum_offset;
-    int unsigned ctr_offset;
-    sum_offset = 32'(SUM_PTR_W'(sum_ptr_q - flush_sum_ptr_q));
-    ctr_offset = (CTR_SLOTS == 1) ? 0 : 32'(CTR_PTR_W'(ctr_ptr_q - flush_ctr_ptr_q));
-    if (sum_offset > R - 1) sum_offset = R - 1;
-    sum_need = sum_offset * 32'(flush_geom.cols) + 32'(pix_hdr_i.col);
-    ctr_need = ctr_offset * 32'(flush_geom.cols) + 32'(pix_hdr_i.col);
-  end
-
-  assign slot_in_sweep = flush_q && (32'(pix_hdr_i.col) < 32'(flush_geom.cols));
-  assign slot_swept = (flush_reads > sum_need) && (flush_reads > ctr_need);
-
-  `BSU_ASSERT(a_slot_swept, (pix_write_gnt && slot_in_sweep) |-> slot_swept, clk_i, rst_ni)
-
   // Frame parities in order, from frame start to the window's close of that
   // frame. The flushed frame, the streaming one and every parked abort can be
   // open at once.

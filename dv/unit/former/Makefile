@@ -10,7 +10,8 @@ SEED ?= 1
 COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt
 
 SOURCES := $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/dv/unit/former/unit.f)))
-RANDOM_INIT := bsu_sram_1p bsu_line_store bsu_window_former bsu_window_regs
+RANDOM_INIT := bsu_sram_1p bsu_line_store bsu_window_former bsu_window_flush bsu_window_park \
+	bsu_window_regs
 
 # Kernel radius, echoes, heads and partition size of each build
 BUILDS := r2_e3_h2 r1_e3_h2 r2_e4_h3 r1_e1_h4 r2_e2_h4 r2_e3_h1 r1_e1_h1

@@ -734,9 +734,9 @@ module tb_former;
         empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
         bank_waits   += int'(u_former.pixel_pending && u_former.pix_hdr_i.frame_start &&
                              u_former.busy_q[!u_former.parity_q]);
-        forced_steps += int'(u_former.flush_raise && !u_former.flush_paced);
-        dda_steps += int'(u_former.flush_raise && u_former.in_frame_q && u_former.dda_ready &&
-                          !u_former.waits_on_flush);
+        forced_steps += int'(u_former.u_flush.flush_raise && !u_former.u_flush.flush_paced);
+        dda_steps += int'(u_former.u_flush.flush_raise && u_former.in_frame_q &&
+                          u_former.u_flush.dda_ready && !u_former.waits_on_flush);
         parked_aborts += int'(u_former.abort_park);
         second_aborts += int'(u_former.abort_park && u_former.late_q);
       end
