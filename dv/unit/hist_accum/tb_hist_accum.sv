@@ -1,0 +1,682 @@
+// Accumulator of one head against a behavioral histogram of every group
+
+module tb_hist_accum;
+  import bsu_hist_pkg::*;
+
+  parameter int unsigned GROUP = 8;
+  parameter int unsigned BINS = 256;
+  parameter int unsigned SEED = 1;
+
+  localparam int unsigned FIFO_DEPTH = HIT_FIFO_DEPTH;
+  localparam int unsigned COUNT_MAX = 255;
+  // First word at most this many cycles after the seal, the previous last word or scan ready
+  localparam int unsigned START_LATENCY = 8;
+  localparam int unsigned STALL_LIMIT = 16 * BINS + 1000;
+
+  typedef logic [GROUP-1:0][HCOUNT_W-1:0] word_t;
+
+  typedef struct packed {
+    hit_entry_t entry;
+    desc_t      desc;
+  } queued_t;
+
+  typedef enum int {
+    FEED_BURST,
+    FEED_STEADY,
+    FEED_SPARSE
+  } feed_mode_e;
+
+  typedef enum int {
+    SCAN_FAST,
+    SCAN_RANDOM,
+    SCAN_SLOW
+  } scan_mode_e;
+
+  typedef enum int {
+    KIND_TRAINS,
+    KIND_SPARSE,
+    KIND_EMPTY,
+    KIND_FULL,
+    KIND_SATURATE
+  } group_kind_e;
+
+  // Expected histogram of one group
+  class group_c;
+    desc_t       desc;
+    int unsigned counts[];
+
+    function new();
+      counts = new[BINS * GROUP];
+      foreach (counts[i]) counts[i] = 0;
+    endfunction
+
+    function void add(int unsigned lane, int unsigned bin);
+      if (counts[bin*GROUP+lane] < COUNT_MAX) counts[bin*GROUP+lane]++;
+    endfunction
+  endclass
+
+  logic       clk = 1'b0;
+  logic       rst_raw_n = 1'b0;
+  logic       rst_n;
+  logic       clear_done;
+  logic       entry_valid = 1'b0;
+  hit_entry_t entry = '0;
+  desc_t      entry_desc = '0;
+  logic       entry_pop;
+  logic       scan_ready = 1'b0;
+  logic       word_valid;
+  logic       word_first;
+  logic       word_last;
+  word_t      word;
+  desc_t      word_desc;
+
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  bsu_reset_sync u_reset_sync (
+      .clk_i (clk),
+      .rst_ni(rst_raw_n),
+      .rst_no(rst_n)
+  );
+
+  bsu_hist_accum #(
+      .GROUP(GROUP),
+      .BINS (BINS)
+  ) u_accum (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .clear_done_o (clear_done),
+      .entry_valid_i(entry_valid),
+      .entry_i      (entry),
+      .entry_desc_i (entry_desc),
+      .entry_pop_o  (entry_pop),
+      .scan_ready_i (scan_ready),
+      .word_valid_o (word_valid),
+      .word_first_o (word_first),
+      .word_last_o  (word_last),
+      .word_o       (word),
+      .word_desc_o  (word_desc)
+  );
+
+  int unsigned failures = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Entries not yet in the hit FIFO, the FIFO, and the groups in seal order
+  queued_t     pending                  [    $];
+  queued_t     fifo                     [    $];
+  group_c      expected                 [    $];
+  feed_mode_e  feed_mode = FEED_BURST;
+  scan_mode_e  scan_mode = SCAN_FAST;
+  logic        feed_on = 1'b0;
+  logic        feed_at_clear = 1'b0;
+
+  // Scan stand-in, ready while idle and busy for a while after each stream
+  logic        scan_idle;
+  int unsigned scan_busy_left;
+  int unsigned scan_idle_since;
+
+  // Monitor state
+  int unsigned sealed_count;
+  int unsigned completed_count;
+  int unsigned stream_pos;
+  logic        in_stream;
+  logic        desc_seen;
+  desc_t       last_desc;
+  group_c      current;
+  int unsigned last_seal_cycle;
+  int unsigned last_word_cycle;
+  int unsigned release_cycle;
+  logic        clear_seen;
+  int unsigned progress_cycle;
+
+  // Pops of the last three cycles, for the scenario counts
+  logic        hist_valid               [    3];
+  logic        hist_hit                 [    3];
+  logic        hist_seal                [    3];
+  int unsigned hist_bin                 [    3];
+  int unsigned run_length;
+
+  // Scenario counts
+  int unsigned words_checked = 0;
+  int unsigned groups_checked = 0;
+  int unsigned hits_popped = 0;
+  int unsigned forward_next             [GROUP];
+  int unsigned forward_second           [GROUP];
+  int unsigned trains                   [    5];
+  int unsigned hit_after_seal = 0;
+  int unsigned same_word_after_seal = 0;
+  int unsigned blocked_cycles = 0;
+  int unsigned discard_groups = 0;
+  int unsigned saturated_words = 0;
+  int unsigned full_words = 0;
+  int unsigned first_cycle_pops = 0;
+  int unsigned traffic_resets = 0;
+
+  function automatic void monitor_reset();
+    sealed_count    = 0;
+    completed_count = 0;
+    stream_pos      = 0;
+    in_stream       = 1'b0;
+    desc_seen       = 1'b0;
+    current         = null;
+    last_seal_cycle = 0;
+    last_word_cycle = 0;
+    clear_seen      = 1'b0;
+    scan_idle       = 1'b1;
+    scan_busy_left  = 0;
+    scan_idle_since = cycle;
+    run_length      = 0;
+    for (int i = 0; i < 3; i++) begin
+      hist_valid[i] = 1'b0;
+      hist_hit[i]   = 1'b0;
+      hist_seal[i]  = 1'b0;
+      hist_bin[i]   = 0;
+    end
+  endfunction
+
+  function automatic int unsigned scan_delay();
+    case (scan_mode)
+      SCAN_FAST:   return $urandom_range(3);
+      SCAN_RANDOM: return $urandom_range(BINS);
+      default:     return $urandom_range(4 * BINS, 2 * BINS);
+    endcase
+  endfunction
+
+  // Streamed words against the expected groups
+  function automatic void check_word();
+    if (word_first) begin
+      if (in_stream) fail($sformatf("first word at position %0d of a stream", stream_pos));
+      if (!scan_idle) fail("stream started while the scan was not ready");
+      if (expected.size() == 0) begin
+        fail("stream without a sealed group");
+        current = null;
+      end else begin
+        current = expected.pop_front();
+      end
+      in_stream  = 1'b1;
+      stream_pos = 0;
+      scan_idle  = 1'b0;
+      last_desc  = word_desc;
+      desc_seen  = 1'b1;
+      if (current != null && sealed_count <= completed_count) fail("stream before its seal");
+    end else if (!in_stream) begin
+      fail("word outside a stream");
+      return;
+    end
+    if (current != null) begin
+      if (word_desc !== current.desc) begin
+        fail($sformatf(
+             "descriptor of bin %0d differs (row %0d col %0d, want row %0d col %0d)",
+             stream_pos,
+             word_desc.row,
+             word_desc.col_base,
+             current.desc.row,
+             current.desc.col_base
+             ));
+      end
+      for (int unsigned lane = 0; lane < GROUP; lane++) begin
+        int unsigned want = current.counts[stream_pos*GROUP+lane];
+        if (word[lane] !== HCOUNT_W'(want)) begin
+          fail($sformatf("bin %0d lane %0d: count %0d, want %0d", stream_pos, lane, word[lane], want
+               ));
+        end
+        if (want == COUNT_MAX) begin
+          if (current.desc.discard) saturated_words++;
+          else full_words++;
+        end
+      end
+    end
+    words_checked++;
+    if (word_last !== (stream_pos == BINS - 1)) begin
+      fail($sformatf("last flag %0b at bin %0d", word_last, stream_pos));
+    end
+    if (word_last) begin
+      in_stream = 1'b0;
+      completed_count++;
+      last_word_cycle = cycle;
+      progress_cycle  = cycle;
+      scan_busy_left  = scan_delay();
+      if (current != null) begin
+        groups_checked++;
+        if (current.desc.discard) discard_groups++;
+      end
+    end
+    stream_pos++;
+  endfunction
+
+  function automatic void end_train();
+    if (run_length > 4) trains[4]++;
+    else if (run_length > 0) trains[run_length]++;
+    run_length = 0;
+  endfunction
+
+  // Entry popped in this cycle, if any
+  function automatic void take_entry(logic pop);
+    queued_t popped;
+    for (int i = 2; i > 0; i--) begin
+      hist_valid[i] = hist_valid[i-1];
+      hist_hit[i]   = hist_hit[i-1];
+      hist_seal[i]  = hist_seal[i-1];
+      hist_bin[i]   = hist_bin[i-1];
+    end
+    hist_valid[0] = 1'b0;
+    hist_hit[0]   = 1'b0;
+    hist_seal[0]  = 1'b0;
+    if (!pop) begin
+      end_train();
+      return;
+    end
+    if (fifo.size() == 0) begin
+      fail("pop from an empty hit FIFO");
+      return;
+    end
+    popped = fifo.pop_front();
+    progress_cycle = cycle;
+    if (!clear_seen) fail("pop before the clear sweep is done");
+    hist_valid[0] = 1'b1;
+    hist_hit[0]   = popped.entry.hit;
+    hist_seal[0]  = popped.entry.seal;
+    hist_bin[0]   = int'(popped.entry.bin);
+    if (popped.entry.hit) begin
+      int unsigned lane = int'(popped.entry.lane);
+      hits_popped++;
+      // A seal between two hits puts them in different banks
+      if (hist_valid[1] && hist_hit[1] && !hist_seal[1] && hist_bin[1] == hist_bin[0]) begin
+        forward_next[lane]++;
+        run_length++;
+      end else begin
+        end_train();
+        run_length = 1;
+      end
+      if (hist_valid[2] && hist_hit[2] && !hist_seal[2] && !hist_seal[1] &&
+          hist_bin[2] == hist_bin[0] && !(hist_hit[1] && hist_bin[1] == hist_bin[0])) begin
+        forward_second[lane]++;
+      end
+      if (hist_valid[1] && hist_seal[1]) begin
+        hit_after_seal++;
+        if (hist_hit[1] && hist_bin[1] == hist_bin[0]) same_word_after_seal++;
+      end
+    end else begin
+      end_train();
+    end
+    if (popped.entry.seal) begin
+      end_train();
+      sealed_count++;
+      last_seal_cycle = cycle;
+    end
+  endfunction
+
+  // Hit FIFO and scan stand-in, checked at every rising edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_reset();
+      release_cycle = cycle + 1;
+    end else begin
+      int unsigned outstanding;
+      logic        waiting;
+
+      // Clear sweep
+      if (clear_done) begin
+        if (!clear_seen && cycle - release_cycle < BINS) begin
+          fail($sformatf(
+               "clear done %0d cycles after reset, before a full sweep", cycle - release_cycle));
+        end
+        if (!clear_seen && entry_valid && entry_pop) first_cycle_pops++;
+        clear_seen = 1'b1;
+      end else begin
+        if (clear_seen) fail("clear done fell");
+        if (cycle - release_cycle > BINS + 4) fail("clear sweep too long");
+      end
+
+      // Words
+      if (word_valid) begin
+        check_word();
+      end else if (in_stream) begin
+        fail($sformatf("gap in a stream at bin %0d", stream_pos));
+        in_stream = 1'b0;
+      end
+      if (desc_seen && !(word_valid && word_first) && word_desc !== last_desc) begin
+        fail("descriptor changed between streams");
+      end
+
+      // Pops, taken up again as soon as a stream has freed its bank
+      outstanding = sealed_count - completed_count;
+      if (outstanding > 2) fail($sformatf("%0d banks sealed", outstanding));
+      if (entry_pop && !entry_valid) begin
+        fail("pop without an entry");
+      end else if (entry_valid && clear_seen && outstanding < 2 && !entry_pop) begin
+        fail("entry not popped while a bank is free");
+      end else if (entry_pop && outstanding >= 2) begin
+        fail("entry popped while both banks are sealed");
+      end
+      if (entry_valid && clear_seen && !entry_pop) blocked_cycles++;
+      take_entry(entry_pop && entry_valid);
+
+      // Stream start latency, from the seal, the last stream or the scan ready
+      waiting = sealed_count > completed_count + int'(in_stream);
+      if (scan_idle && !(word_valid && word_first) && waiting) begin
+        automatic int unsigned since = last_seal_cycle;
+        if (last_word_cycle > since) since = last_word_cycle;
+        if (scan_idle_since > since) since = scan_idle_since;
+        if (cycle - since > START_LATENCY) begin
+          fail($sformatf("no stream %0d cycles after the group could start", cycle - since));
+          scan_idle_since = cycle;
+        end
+      end
+
+      // Scan stand-in
+      if (!scan_idle && !in_stream) begin
+        if (scan_busy_left == 0) begin
+          scan_idle = 1'b1;
+          scan_idle_since = cycle + 1;
+        end else begin
+          scan_busy_left--;
+        end
+      end
+
+      if (expected.size() > 0 && cycle - progress_cycle > STALL_LIMIT) begin
+        $fatal(1, "no progress for %0d cycles", STALL_LIMIT);
+      end
+    end
+  end
+
+  // Inputs change at the falling edge
+  task automatic tick();
+    @(negedge clk);
+    if (!rst_n) fifo.delete();
+    if (feed_at_clear && clear_done) begin
+      feed_at_clear = 1'b0;
+      feed_on = 1'b1;
+    end
+    if (feed_on) begin
+      int unsigned room = FIFO_DEPTH - fifo.size();
+      int unsigned count;
+      case (feed_mode)
+        FEED_BURST:  count = 2;
+        FEED_STEADY: count = 1;
+        default:     count = ($urandom_range(7) == 0) ? 1 : 0;
+      endcase
+      if (count > room) count = room;
+      for (int unsigned i = 0; i < count && pending.size() > 0; i++) begin
+        fifo.push_back(pending.pop_front());
+      end
+    end
+    entry_valid = (fifo.size() > 0);
+    if (entry_valid) begin
+      entry = fifo[0].entry;
+      // The descriptor FIFO head belongs to the entry only at a seal
+      entry_desc = fifo[0].entry.seal ? fifo[0].desc : desc_t'(random_bits());
+    end else begin
+      entry = random_entry();
+      entry_desc = desc_t'(random_bits());
+    end
+    scan_ready = rst_n && scan_idle;
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) tick();
+  endtask
+
+  function automatic logic [$bits(desc_t)-1:0] random_bits();
+    logic [$bits(desc_t)-1:0] bits;
+    for (int unsigned i = 0; i < $bits(desc_t); i++) bits[i] = 1'($urandom_range(1));
+    return bits;
+  endfunction
+
+  function automatic hit_entry_t random_entry();
+    logic [$bits(hit_entry_t)-1:0] bits;
+    for (int unsigned i = 0; i < $bits(hit_entry_t); i++) bits[i] = 1'($urandom_range(1));
+    return hit_entry_t'(bits);
+  endfunction
+
+  // Group generation
+
+  int unsigned lane_cursor = 0;
+  logic        last_hit_valid = 1'b0;
+  int unsigned last_hit_lane;
+  int unsigned last_hit_bin;
+
+  function automatic int unsigned random_bin();
+    case ($urandom_range(
+        9
+    ))
+      0:       return 0;
+      1:       return BINS - 1;
+      default: return $urandom_range(BINS - 1);
+    endcase
+  endfunction
+
+  function automatic void push_hit(group_c group, int unsigned lane, int unsigned bin);
+    queued_t q;
+    q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: 1'b0};
+    q.desc  = desc_t'(random_bits());
+    pending.push_back(q);
+    group.add(lane, bin);
+    last_hit_valid = 1'b1;
+    last_hit_lane  = lane;
+    last_hit_bin   = bin;
+  endfunction
+
+  // Same-word trains of one to four hits, with the lanes of every train either one
+  // lane, neighbours, or at random
+  function automatic void push_trains(group_c group, int unsigned count);
+    for (int unsigned t = 0; t < count; t++) begin
+      int unsigned bin = random_bin();
+      int unsigned length = $urandom_range(4, 1);
+      int unsigned style = $urandom_range(2);
+      int unsigned lane = lane_cursor;
+      lane_cursor = (lane_cursor + 1) % GROUP;
+      for (int unsigned i = 0; i < length; i++) begin
+        push_hit(group, lane, bin);
+        if (style == 1) lane = (lane + 1) % GROUP;
+        else if (style == 2) lane = $urandom_range(GROUP - 1);
+      end
+      // Same word again two hits later
+      if ($urandom_range(2) == 0) begin
+        int unsigned other = (bin + 1 + $urandom_range(BINS - 2)) % BINS;
+        push_hit(group, $urandom_range(GROUP - 1), other);
+        push_hit(group, lane_cursor, bin);
+      end
+    end
+  endfunction
+
+  function automatic void push_group(group_kind_e kind, logic discard);
+    group_c      group = new();
+    queued_t     q;
+    int unsigned first_entry = pending.size();
+    int unsigned lane = $urandom_range(GROUP - 1);
+    int unsigned bin = random_bin();
+
+    group.desc = desc_t'(random_bits());
+    group.desc.discard = discard;
+
+    // The first hit of a group sometimes repeats the last word of the one before
+    if (kind != KIND_EMPTY && last_hit_valid && $urandom_range(1) == 0) begin
+      push_hit(group, last_hit_lane, last_hit_bin);
+    end
+
+    case (kind)
+      KIND_TRAINS: push_trains(group, $urandom_range(3 * GROUP, GROUP / 2));
+      KIND_SPARSE: begin
+        repeat ($urandom_range(2 * GROUP)) push_hit(group, $urandom_range(GROUP - 1), random_bin());
+      end
+      KIND_FULL: begin
+        // A sealed group holds at most 255 hits of one lane
+        for (int unsigned i = group.counts[bin*GROUP+lane]; i < COUNT_MAX; i++) begin
+          push_hit(group, lane, bin);
+        end
+      end
+      KIND_SATURATE: begin
+        // Only a discard group can pass 255, and its count stays there
+        repeat (COUNT_MAX + $urandom_range(4, 1)) push_hit(group, lane, bin);
+      end
+      default: ;
+    endcase
+
+    // Seal on the last hit or on an entry of its own
+    if (pending.size() > first_entry && $urandom_range(1) == 0) begin
+      pending[$].entry.seal = 1'b1;
+      pending[$].desc = group.desc;
+    end else begin
+      q.entry = random_entry();
+      q.entry.hit = 1'b0;
+      q.entry.seal = 1'b1;
+      q.desc = group.desc;
+      pending.push_back(q);
+    end
+    expected.push_back(group);
+  endfunction
+
+  function automatic void push_mixed(int unsigned count);
+    for (int unsigned g = 0; g < count; g++) begin
+      int unsigned pick = $urandom_range(19);
+      logic discard = ($urandom_range(5) == 0);
+      if (pick < 9) push_group(KIND_TRAINS, discard);
+      else if (pick < 15) push_group(KIND_SPARSE, discard);
+      else if (pick < 17) push_group(KIND_EMPTY, discard);
+      else if (pick < 18) push_group(KIND_FULL, discard);
+      else push_group(KIND_SATURATE, 1'b1);
+    end
+  endfunction
+
+  // Reset and the clear sweep
+
+  // Reset edges fall anywhere between the clock edges
+  task automatic skew();
+    case ($urandom_range(
+        2
+    ))
+      0: #1;
+      1: #2;
+      default: #4;
+    endcase
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    skew();
+    rst_raw_n = 1'b0;
+    feed_on = 1'b0;
+    feed_at_clear = 1'b0;
+    pending.delete();
+    fifo.delete();
+    expected.delete();
+    last_hit_valid = 1'b0;
+    idle($urandom_range(4, 1));
+    skew();
+    rst_raw_n = 1'b1;
+  endtask
+
+  // Wait for every group to be streamed
+  task automatic drain(string label);
+    int unsigned start = cycle;
+    while (pending.size() > 0 || fifo.size() > 0 || expected.size() > 0 || in_stream) begin
+      tick();
+      if (cycle - start > 200 * BINS + 100_000) begin
+        fail($sformatf("%s: %0d groups never streamed", label, expected.size()));
+        return;
+      end
+    end
+    idle(4);
+    $display("%s: %0d groups, %0d words checked", label, groups_checked, words_checked);
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    monitor_reset();
+    release_cycle  = 0;
+    progress_cycle = 0;
+
+    // Entries wait from the first cycle after reset; none may be taken in the sweep
+    apply_reset();
+    feed_mode = FEED_BURST;
+    scan_mode = SCAN_FAST;
+    push_group(KIND_TRAINS, 1'b0);
+    push_group(KIND_TRAINS, 1'b0);
+    feed_on = 1'b1;
+    drain("entries waiting in the sweep");
+
+    // Back-to-back trains on every lane with a fast scan
+    for (int unsigned g = 0; g < 12; g++) push_group(KIND_TRAINS, 1'b0);
+    drain("trains, fast scan");
+
+    // Seals while the scan is busy, with long stretches without ready
+    scan_mode = SCAN_SLOW;
+    for (int unsigned g = 0; g < 8; g++) push_group(g % 3 == 2 ? KIND_EMPTY : KIND_TRAINS, 1'b0);
+    drain("hand-over, slow scan");
+
+    // Mixed groups at every feed rate, with discard and full groups
+    scan_mode = SCAN_RANDOM;
+    feed_mode = FEED_STEADY;
+    push_mixed(12);
+    drain("mixed, steady feed");
+    feed_mode = FEED_SPARSE;
+    push_mixed(6);
+    drain("mixed, sparse feed");
+    feed_mode = FEED_BURST;
+    push_group(KIND_FULL, 1'b0);
+    push_group(KIND_SATURATE, 1'b1);
+    push_mixed(10);
+    drain("mixed, burst feed");
+
+    // Resets in the middle of traffic, each followed by an entry in the first cycle
+    // that the sweep allows
+    for (int unsigned r = 0; r < 6; r++) begin
+      scan_mode = scan_mode_e'($urandom_range(2));
+      feed_mode = feed_mode_e'($urandom_range(1));
+      push_mixed(4);
+      idle($urandom_range((r % 3 == 0) ? 3 * BINS : BINS / 2, r % 3 == 0 ? BINS : 2));
+      if (sealed_count > 0 || fifo.size() > 0 || in_stream) traffic_resets++;
+      apply_reset();
+      push_group(KIND_TRAINS, 1'b0);
+      push_mixed(3);
+      feed_at_clear = 1'b1;
+      drain($sformatf("reset %0d", r));
+    end
+
+    // Random tail
+    for (int unsigned r = 0; r < 4; r++) begin
+      scan_mode = scan_mode_e'($urandom_range(2));
+      feed_mode = feed_mode_e'($urandom_range(2));
+      push_mixed(6);
+      drain($sformatf("random %0d", r));
+    end
+
+    // Every scenario must have been reached
+    for (int unsigned lane = 0; lane < GROUP; lane++) begin
+      if (forward_next[lane] == 0) fail($sformatf("lane %0d: no hit on the word before", lane));
+      if (forward_second[lane] == 0) fail($sformatf("lane %0d: no hit two words on", lane));
+    end
+    for (int unsigned length = 1; length <= 4; length++) begin
+      if (trains[length] == 0) fail($sformatf("no same-word train of length %0d", length));
+    end
+    if (hit_after_seal == 0) fail("no hit right after a seal");
+    if (same_word_after_seal == 0) fail("no hit on the sealed word right after its seal");
+    if (blocked_cycles == 0) fail("no entry waited for a bank");
+    if (discard_groups == 0) fail("no discard group");
+    if (saturated_words == 0) fail("no saturated count");
+    if (full_words == 0) fail("no count of 255 in a sealed group");
+    if (first_cycle_pops == 0) fail("no pop in the first cycle after the sweep");
+    if (traffic_resets == 0) fail("no reset in traffic");
+
+    $display("groups %0d, words %0d, hits %0d, trains %0d/%0d/%0d/%0d, hits after a seal %0d,",
+             groups_checked, words_checked, hits_popped, trains[1], trains[2], trains[3],
+             trains[4], hit_after_seal);
+    $display("blocked cycles %0d, discard groups %0d, resets in traffic %0d", blocked_cycles,
+             discard_groups, traffic_resets);
+    if (failures == 0 && groups_checked > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d failures)", failures);
+    end
+    $finish;
+  end
+
+endmodule
