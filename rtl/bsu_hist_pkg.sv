@@ -4,8 +4,6 @@ package bsu_hist_pkg;
   // Build limits
   localparam int unsigned MAX_HEADS = 4;
   localparam int unsigned MAX_ECHOES = 4;
-  localparam int unsigned MAX_GROUP = 32;
-  localparam int unsigned MAX_BINS = 1024;
   localparam int unsigned MAX_COLS_LIMIT = 1024;
   localparam int unsigned MAX_ROWS = 1024;
   localparam int unsigned MAX_WINDOW = 8;
@@ -182,6 +180,8 @@ package bsu_hist_pkg;
   } frame_stats_t;
 
   // Reset values of the shadow and committed configuration
+  // The build parameters come in as int and are cut to the field widths.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic cfg_t cfg_reset(input int unsigned max_cols, input int unsigned echoes);
     cfg_t cfg;
     cfg.cols         = GEOM_W'(max_cols);
@@ -200,5 +200,6 @@ package bsu_hist_pkg;
     cfg.pixel_gap    = '0;
     return cfg;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage
