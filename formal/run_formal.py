@@ -19,6 +19,8 @@ WALL_LIMIT_S = 600
 # start ahead of the rest so that none of them starts last and sets the wall
 # time. A name missing here only changes the order.
 SLOW_TASKS = [
+    "hist_echo prove_e2",
+    "hist_echo prove_e1",
     "egress_pages prove_h2",
     "egress_path bmc_free",
     "egress_path bmc_stream",
