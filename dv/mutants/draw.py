@@ -16,6 +16,13 @@ PACKAGE = "rtl/bsu_pkg.sv"
 NOT_UNITS = {"rtl/bsu_pkg.sv", "rtl/bsu_top.sv"}
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 
+# The histogram engine draws over its own list. Its packages, its top and the
+# primitives that the suppressor's draw already covers are left out.
+ENGINE_FILE_LIST = ROOT / "rtl" / "bsu_hist.f"
+ENGINE_PACKAGE = "rtl/bsu_hist_pkg.sv"
+ENGINE_NOT_UNITS = {"rtl/bsu_hist_pkg.sv", "rtl/bsu_hist_log_pkg.sv", "rtl/bsu_hist_top.sv",
+                    "rtl/bsu_fifo.sv", "rtl/bsu_reset_sync.sv"}
+
 FIRST_DRAW = 30
 FIRST_WORD = "batiscan"
 
@@ -44,9 +51,26 @@ UNIT_OF = {
     "bsu_window_former": "former",
 }
 
-# Only synthesis builds the macro tiles of the RAM wrapper, so no testbench
+# Test of every engine file: the unit testbenches where they exist, else a
+# short list of top-level scenes in the four-state simulator, and the register
+# header test for the register file
+ENGINE_SCENES = "python3 dv/run_hist_tests.py --tests dv/tests/hist_mutant_scenes.txt --sim sim4 -j 2"
+ENGINE_TEST_OF = {
+    "bsu_sram_2p": "make -C dv/unit/hist_accum sim",
+    "bsu_hist_accum": "make -C dv/unit/hist_accum sim",
+    "bsu_hist_lane": "make -C dv/unit/hist_lane sim",
+    "bsu_hist_scan": "make -C dv/unit/hist_lane sim",
+    "bsu_hist_hit_fifo": ENGINE_SCENES,
+    "bsu_hist_ingress": ENGINE_SCENES,
+    "bsu_hist_divider": ENGINE_SCENES,
+    "bsu_hist_echo": ENGINE_SCENES,
+    "bsu_hist_regfile": "make -C dv/hist_header sim",
+    "bsu_hist_regfile_head": "make -C dv/hist_header sim",
+}
+
+# Only synthesis builds the macro tiles of the RAM wrappers, so no testbench
 # could catch a fault in them.
-SKIPPED_BLOCKS = {"rtl/bsu_sram_1p.sv": {"g_macros"}}
+SKIPPED_BLOCKS = {"rtl/bsu_sram_1p.sv": {"g_macros"}, "rtl/bsu_sram_2p.sv": {"g_macros"}}
 
 # An assigned name that holds one of these words is control logic
 CONTROL_WORDS = {
@@ -582,7 +606,10 @@ def package_types():
 
 
 def test_of(path):
-    unit = UNIT_OF.get(Path(path).stem)
+    stem = Path(path).stem
+    if stem in ENGINE_TEST_OF:
+        return ENGINE_TEST_OF[stem]
+    unit = UNIT_OF.get(stem)
     if unit is None:
         raise SystemExit(f"no unit testbench is known for {path}")
     return f"make -C dv/unit/{unit} sim"
@@ -740,7 +767,13 @@ def main():
                         help="word that yes repeats as the random source of shuf")
     parser.add_argument("--list", action="store_true",
                         help="print every candidate line with its class and fault")
+    parser.add_argument("--engine", action="store_true",
+                        help="draw over the histogram engine's files instead of the suppressor's")
     args = parser.parse_args()
+
+    if args.engine:
+        global FILE_LIST, PACKAGE, NOT_UNITS
+        FILE_LIST, PACKAGE, NOT_UNITS = ENGINE_FILE_LIST, ENGINE_PACKAGE, ENGINE_NOT_UNITS
 
     if not re.fullmatch(r"\w+", args.word):
         parser.error("the random word must be letters, digits or underscores")

@@ -16,10 +16,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-SKIP = shutil.ignore_patterns(".git", "build", "__pycache__", "*.pyc")
+SKIP = shutil.ignore_patterns(".git", "build", "build_*", "__pycache__", "*.pyc")
 PROOF = re.compile(r"\bformal/(\w+)\.sby\b")
-FILE_LIST = "rtl/bsu_rtl.f"
-TOP = "bsu_top"
+# File list and top of each block, the suppressor's first
+TOPS = (("rtl/bsu_rtl.f", "bsu_top"), ("rtl/bsu_hist.f", "bsu_hist_top"))
 ASSERTION = re.compile(r"assertion \w+ failed")
 
 
@@ -116,9 +116,18 @@ def run_test(command, tree, log, timeout):
     return code, time.monotonic() - start
 
 
-def builds(tree):
+def top_of(path):
+    """File list and top of the block whose list holds the file."""
+    for file_list, top in TOPS:
+        if path in (ROOT / file_list).read_text().split():
+            return file_list, top
+    return TOPS[0]
+
+
+def builds(tree, path):
+    file_list, top = top_of(path)
     result = subprocess.run(
-        ["slang", "-q", "-f", FILE_LIST, "--top", TOP],
+        ["slang", "-q", "-f", file_list, "--top", top],
         cwd=tree,
         capture_output=True,
         text=True,
@@ -221,7 +230,7 @@ def mutated_run(mutant, tree, work, timeout):
         return Outcome("survived", seconds, notes=notes)
 
     # A failing test only counts once we know the mutated RTL still elaborates.
-    good, message = builds(tree)
+    good, message = builds(tree, mutant.file)
     if not good:
         return Outcome("build error", seconds, message.splitlines()[0], notes)
     return Outcome("killed", seconds, first_failure(log, tree), notes)
