@@ -771,4 +771,53 @@ module bsu_hist_echo
   `BSU_COVER(c_range_saturated, divided_valid && (range > RANGE_LIMIT), clk_i, rst_ni)
   `BSU_COVER(c_discard_taken, take && group_desc_i.discard, clk_i, rst_ni)
 
+`ifndef BSU_ASSERTIONS_OFF
+  // Raster order of the groups as they are taken, discard groups included
+  logic             placed_q;
+  logic             last_frame_end_q;
+  logic             last_line_end_q;
+  logic [ROW_W-1:0] last_row_q;
+  logic [COL_W-1:0] last_col_q;
+  logic [ROW_W-1:0] expected_row;
+  logic [COL_W-1:0] expected_col;
+  logic             group_first;
+
+  assign group_first = take && !in_group_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= 1'b0;
+    end else if (group_first) begin
+      placed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (group_first) begin
+      last_frame_end_q <= group_desc_i.frame_end;
+      last_line_end_q  <= group_desc_i.line_end;
+      last_row_q       <= group_desc_i.row;
+      last_col_q       <= group_desc_i.col_base;
+    end
+  end
+
+  always_comb begin
+    if (!placed_q || last_frame_end_q) begin
+      expected_row = '0;
+      expected_col = '0;
+    end else if (last_line_end_q) begin
+      expected_row = last_row_q + ROW_W'(1);
+      expected_col = '0;
+    end else begin
+      expected_row = last_row_q;
+      expected_col = last_col_q + COL_W'(GROUP);
+    end
+  end
+
+  `BSU_ASSERT(
+      a_raster_order,
+      group_first |-> (group_desc_i.row == expected_row) && (group_desc_i.col_base == expected_col),
+      clk_i, rst_ni)
+`endif
+
 endmodule
