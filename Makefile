@@ -13,9 +13,16 @@ BUILDS := 2:512:3:2 1:512:3:2 4:1024:4:2 1:64:1:1 3:256:2:1 4:64:4:1
 GPARAMS = IFS=: read -r heads cols echoes radius <<< "$$b"; \
   gparams="-GNUM_HEADS=$$heads -GMAX_COLS=$$cols -GECHOES=$$echoes -GKERNEL_RADIUS=$$radius"
 
+# Histogram engine: NUM_HEADS GROUP BINS ECHOES MAX_COLS of every shipped build
+HIST_RTL_F := rtl/bsu_hist.f
+HIST_TOP := bsu_hist_top
+HIST_BUILDS := 2:16:512:3:512 1:8:256:1:64 4:32:1024:4:1024 3:8:256:2:128 1:32:512:4:256 4:16:512:1:1024
+HIST_GPARAMS = IFS=: read -r heads group bins echoes cols <<< "$$b"; \
+  gparams="-GNUM_HEADS=$$heads -GGROUP=$$group -GBINS=$$bins -GECHOES=$$echoes -GMAX_COLS=$$cols"
+
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test test-model test-unit test-top test-header coverage elab formal mutants quality synth pnr signoff clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test test-model test-unit test-top test-header test-hist-top test-hist-header coverage elab formal mutants quality quality-hist synth synth-hist pnr signoff clean
 
 all: lint test elab
 
@@ -27,15 +34,23 @@ lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; $(GPARAMS); \
 	  verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP) $$gparams; \
+	done; \
+	for b in $(HIST_BUILDS); do \
+	  echo "lint verilator engine $$b"; $(HIST_GPARAMS); \
+	  verilator --lint-only -Wall -f $(HIST_RTL_F) --top-module $(HIST_TOP) $$gparams; \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint slang $$b"; $(GPARAMS); \
 	  slang -q -f $(RTL_F) --top $(TOP) $$gparams; \
+	done; \
+	for b in $(HIST_BUILDS); do \
+	  echo "lint slang engine $$b"; $(HIST_GPARAMS); \
+	  slang -q -f $(HIST_RTL_F) --top $(HIST_TOP) $$gparams; \
 	done
 
-FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh)
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/*.svh dv/tb_hist/*.sv dv/tb_hist/*.svh)
 
 lint-format:
 	@set -e; for f in $(FORMAT_FILES); do verible-verilog-format --verify $$f > /dev/null; done
@@ -43,7 +58,7 @@ lint-format:
 # The model tests run on one core, so they share the unit tests' time
 test:
 	$(MAKE) -j2 test-model test-unit
-	$(MAKE) test-top test-header
+	$(MAKE) test-top test-hist-top test-header test-hist-header
 
 # The scene tests take minutes each, so pytest runs in MODEL_SHARDS processes
 MODEL_SHARDS ?= 4
@@ -66,11 +81,18 @@ test-top:
 test-header:
 	$(MAKE) -j3 -C dv/header test sim BUILD_DIR=$(abspath $(BUILD))/header
 
+test-hist-top:
+	$(PYTHON) dv/run_hist_tests.py --build-dir $(BUILD)/hist -j $(JOBS)
+
+test-hist-header:
+	$(MAKE) -j3 -C dv/hist_header test sim BUILD_DIR=$(abspath $(BUILD))/hist_header
+
 coverage: test
 	$(PYTHON) dv/coverage.py --build-dir $(BUILD)
 
 elab:
 	$(ELAB) $(RTL_F) $(TOP) $(BUILD)/elab
+	$(ELAB) $(HIST_RTL_F) $(HIST_TOP) $(BUILD)/elab_hist
 
 formal:
 	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal -j $(JOBS)
@@ -78,11 +100,17 @@ formal:
 quality:
 	$(PYTHON) dv/quality.py --build-dir $(BUILD)/quality -j $(JOBS)
 
+quality-hist:
+	$(PYTHON) dv/hist_quality.py --build-dir $(BUILD)/quality_hist
+
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD)/mutants -j $(JOBS)
 
 synth:
 	$(SYNTH) $(RTL_F) $(TOP) syn/bsu.sdc $(BUILD)/synth
+
+synth-hist:
+	$(SYNTH) $(HIST_RTL_F) $(HIST_TOP) syn/bsu.sdc $(BUILD)/synth_hist
 
 pnr:
 	$(LAYOUT) pnr/config.mk $(BUILD)/pnr

@@ -11,7 +11,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-RTL_LIST = ROOT / "rtl" / "bsu_rtl.f"
+RTL_LISTS = (ROOT / "rtl" / "bsu_rtl.f", ROOT / "rtl" / "bsu_hist.f")
 UNIT_DIR = ROOT / "dv" / "unit"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 PLAN = ROOT / "doc" / "test_plan.rst"
@@ -60,12 +60,14 @@ def rtl_path(path):
     return None
 
 
-def read_rtl_list(path):
+def read_rtl_lists(paths):
+    """Design files of every top, each once, in list order."""
     files = []
-    for line in path.read_text().splitlines():
-        line = line.split("//", 1)[0].strip()
-        if line and not line.startswith(("+", "-")):
-            files.append(line)
+    for path in paths:
+        for line in path.read_text().splitlines():
+            line = line.split("//", 1)[0].strip()
+            if line and not line.startswith(("+", "-")) and line not in files:
+                files.append(line)
     return files
 
 
@@ -314,7 +316,8 @@ def source_line(path, number):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=str(ROOT / "build"),
-                        help="folder of make test: coverage/ of the top level, unit/*/coverage/")
+                        help="folder of make test: coverage/ and hist/coverage/ of the top levels, "
+                        "unit/*/coverage/")
     parser.add_argument("--threshold", type=float, default=THRESHOLD,
                         help="line and branch percentage each file and the total must reach")
     parser.add_argument("--waivers", default=str(WAIVERS))
@@ -328,11 +331,13 @@ def main():
     report_dir = build / "coverage" / "report"
     problems = []
 
-    # Data of every run
-    runs = [(path.stem, path) for path in sorted((build / "coverage").glob("*.dat"))]
-    top_count = len(runs)
-    if not runs:
-        problems.append(f"no top-level coverage data in {build / 'coverage'}")
+    # Data of every run, the suppressor's top level, the engine's and the units
+    runs = []
+    for folder, label in ((build / "coverage", ""), (build / "hist" / "coverage", "engine ")):
+        found = [(f"{label}{path.stem}", path) for path in sorted(folder.glob("*.dat"))]
+        if not found:
+            problems.append(f"no top-level coverage data in {folder}")
+        runs += found
     for makefile in sorted(UNIT_DIR.glob("*/Makefile")):
         unit = makefile.parent.name
         found = sorted((build / "unit" / unit / "coverage").glob("*.dat"))
@@ -371,7 +376,7 @@ def main():
 
     waivers, waiver_problems, waiver_notes = read_waivers(Path(args.waivers))
     problems += waiver_problems
-    design = read_rtl_list(RTL_LIST)
+    design = read_rtl_lists(RTL_LISTS)
     units, covers = collect(points, design, waivers)
     for key, runs_of_point in hits.items():
         if key in covers:
@@ -379,7 +384,7 @@ def main():
 
     # Line and branch figures
     out = [f"Coverage of {top_count} top-level and {len(runs) - top_count} unit runs", "",
-           f"{'file':28s} {'lines':>15s} {'branches':>15s}"]
+           f"{'file':32s} {'lines':>15s} {'branches':>15s}"]
     totals = [0, 0, 0, 0]
     details = []
     for path in design:
@@ -389,7 +394,7 @@ def main():
         line_hit, line_total, arm_hit, arm_total = figures(unit)
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, arm_hit, arm_total))]
         line_pct, arm_pct = ratio(line_hit, line_total), ratio(arm_hit, arm_total)
-        out.append(f"{path:28s} {line_pct:6.1f}% {line_hit:4d}/{line_total:<4d}"
+        out.append(f"{path:32s} {line_pct:6.1f}% {line_hit:4d}/{line_total:<4d}"
                    f" {arm_pct:6.1f}% {arm_hit:4d}/{arm_total:<4d}")
         if line_pct < args.threshold:
             problems.append(f"{path}: line coverage {line_pct:.1f}% below {args.threshold:g}%")
@@ -407,7 +412,7 @@ def main():
             for line, column, arm in arms:
                 details.append(f"  branch {line}:{column} {arm:9s} {source_line(path, line)[:80]}")
     line_pct, arm_pct = ratio(totals[0], totals[1]), ratio(totals[2], totals[3])
-    out.append(f"{'total':28s} {line_pct:6.1f}% {totals[0]:4d}/{totals[1]:<4d}"
+    out.append(f"{'total':32s} {line_pct:6.1f}% {totals[0]:4d}/{totals[1]:<4d}"
                f" {arm_pct:6.1f}% {totals[2]:4d}/{totals[3]:<4d}")
     if points and line_pct < args.threshold:
         problems.append(f"total line coverage {line_pct:.1f}% below {args.threshold:g}%")
