@@ -1,10 +1,11 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, each time by reviewers who had
-no part in it and worked concrete cases through it. Every finding below was
-checked against the plan and the plan was changed. The last column names the
-test or run that covers the case, or says that it is not in the suite yet.
+The suppressor's plan was reviewed twice before design work, each time by
+reviewers who had no part in it and worked concrete cases through it, and the
+histogram engine's plan once. Every finding below was checked against the plan
+and the plan was changed. The last column names the test or run that covers
+the case, or says that it is not in the suite yet.
 
 First review
 ------------
@@ -283,3 +284,74 @@ the scheduler, and confirmed each finding in simulation.
        register-header test's event-cycle sweep. The frame start without room
        and the 7-pixel burst are not in the suite, because the model cannot
        predict which beat finds the FIFO full.
+
+Histogram engine review
+-----------------------
+
+The histogram engine's plan was reviewed before its design work by a reviewer
+who had no part in it and got the requirements, the suppressor's plan and the
+engine's plan. Every finding below was checked against the plan and the plan
+was changed before the specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR-1
+     - A pixel with few shots (N = 9) in strong ambient light ends with every
+       shot detected, so its last detections give corrected rates of 1,198,
+       2,048 and the value for n = 0. Such phantom echoes pass any threshold
+       that keeps a real surface at 0.3 photons per shot, evict it from the
+       echo list and carry the pile-up flag.
+     - data corruption
+     - A window also needs a raw count of at least ``COUNT_MIN`` and at least
+       ``SURVIVAL_MIN`` surviving shots. Pile-up needs a bin with at least
+       ``COUNT_MIN`` detections whose rate reaches ``PILEUP_LEVEL`` or that
+       exhausts the survivors.
+     - Scene ``review_hr1`` (N = 9 and N = 255 in strong ambient light, with
+       and without a surface), checked bit for bit against the model.
+   * - HR-2
+     - When every surviving shot fires in one bin, the run is the W windows
+       that hold that bin, so the width is W at any brightness, and the
+       plateau of window sums puts the best window first and the range W/2
+       bins early.
+     - missed requirement
+     - The width counts the run's bins whose corrected rate reaches
+       ``WIDTH_LEVEL``, leaving out bins after the survivors are exhausted. A
+       piled-up run's range is the center of its largest-rate bin.
+     - Scene ``review_hr2`` (a reflector swept from below to far above
+       saturation), checked bit for bit against the model, and a model test
+       that the width rises and the range stays on the reflector's bin.
+   * - HR-3
+     - A head error in the middle of a group (for example a 256th shot end
+       with 150 hits queued) left the group unsealed, so the next frame's
+       first group in that bank started from stale counts.
+     - data corruption
+     - The open group is sealed as a discard group, scanned and cleared as
+       usual, and its lists are dropped. The lanes' shot bits clear at every
+       abort and frame start.
+     - Scene ``review_hr3`` (an error in mid-group for every cause, each
+       followed by a clean frame checked bit for bit) and the accumulator's
+       unit test with discard groups.
+   * - HR-4
+     - With ``GROUP`` 8 and ``BINS`` 512, or ``GROUP`` 16 and ``BINS`` 1024,
+       the scan takes longer than the reference head's group interval, so the
+       backlog grows with every group and every frame overflows.
+     - missed requirement
+     - ``BINS`` is at most ``32 x GROUP``, checked at elaboration.
+     - Scene ``review_hr4`` (a reference-rate head at the largest ``BINS`` of
+       each ``GROUP``) and the elaboration check of ``bsu_hist_top``.
+   * - HR-5
+     - Frame F's last group is still scanned and sent while F+1 is cut short
+       and F+2 commits new configuration into the frame bank that F uses, so
+       one group runs on two configurations.
+     - data corruption
+     - No frame banks. Each group carries a copy of its frame's committed
+       configuration from its seal.
+     - Scene ``review_hr5`` (back-to-back cut frames with new configuration
+       each while the previous frame's last group is scanned and sent).
