@@ -326,7 +326,9 @@ was changed before the specification was written.
        piled-up run's range is the center of its largest-rate bin.
      - Scene ``review_hr2`` (a reflector swept from below to far above
        saturation), checked bit for bit against the model, and a model test
-       that the width rises and the range stays on the reflector's bin.
+       that the width rises and the range stays within six bins of the
+       reflector. Far above saturation the survivors run out on the pulse's
+       leading edge, so the range moves onto that edge, up to six bins early.
    * - HR-3
      - A head error in the middle of a group (for example a 256th shot end
        with 150 hits queued) left the group unsealed, so the next frame's
