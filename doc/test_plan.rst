@@ -427,3 +427,57 @@ within one cycle of its bound at the top level.
        (h4_c512_e3_r2, h4_c512_e4_r2), ``stall_frame``,
        ``review_abort_load``, engine unit test (4 heads, 3 and 4 echoes;
        3 echoes dense with weights 1, 3, 7, 15)
+
+Histogram engine
+----------------
+
+The engine's reference model (``dv/model/bsu_hist_model``, scenes listed in
+``dv/model/hist_README.rst``) writes every scene's expected output beats,
+statistics and error counters from the engine's specification. The testbench in
+``dv/tb_hist`` replays them in both simulators, and ``dv/tests/hist_regression.txt``
+lists the runs. The accumulator and the lane have testbenches of their own
+under ``dv/unit``, and ``dv/hist_header`` tests the register header through
+DPI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+     - Status
+   * - random and physical scenes on fixed seeds, every parameter at both ends
+     - output beats bit for bit, statistics, error counters
+     - in the suite
+   * - every error cause at several points of a frame and a group
+     - discard groups, statistics of aborted frames, other heads untouched
+     - in the suite (``errors``, ``review_hr3``)
+   * - hit discards of all three kinds
+     - judgement order and counts
+     - in the suite (``hit_discards``)
+   * - ``ENABLE`` toggled, commits with writes in the acceptance and commit
+       cycles, every field changed at a frame start
+     - commit cycle and per-group configuration
+     - in the suite (``enable_toggle``, ``commit_race``, ``reconfig``,
+       ``review_hr5``)
+   * - back-to-back frames, empty pixels, many candidates at
+       ``ECHO_LIMIT`` 1, ``PIXEL_GAP`` 0 and 58
+     - echo list, valid-clear beats, pacing
+     - in the suite (``back_to_back``, ``empty_pixels``, ``echo_limit``,
+       ``pixel_gap``)
+   * - back-pressure that ends in an overflow, reset in mid-traffic
+     - counted overflow, reset values, in-order prefixes
+     - in the suite (``overflow``, ``stall``, ``reset``)
+   * - the group-interval rule, inside and outside
+     - keeps up inside, counted overflow outside
+     - in the suite (``rate_inside``, ``rate_outside``, ``review_hr4``)
+   * - few and many shots in strong ambient light, a reflector swept past
+       saturation
+     - count guards, width and pile-up range
+     - in the suite (``review_hr1``, ``review_hr2``)
+   * - latency after a group end
+     - the specification's bound
+     - in the suite (``latency`` lines of ``hand_worked``, ``empty_pixels``,
+       ``pixel_gap``)
+   * - the engine chained into the suppressor
+     - suppressor records against the chained model
+     - not written yet

@@ -16,7 +16,29 @@ SG13G2 with the PDK's SRAM macros.
  APB4 -> register file (shadow, arm, committed set, frame banks, statistics) -> irq_o
 ```
 
+The repository also holds the suppressor's companion block, the histogram
+engine (`bsu_hist_top`). It sits in front of the suppressor, takes each head's
+first-photon timestamps from the SPAD front end, builds one histogram per
+pixel, corrects the pile-up of first-photon detection, and sends up to
+ECHO_LIMIT echoes per pixel in exactly the suppressor's ingress format, so each
+of its outputs connects straight to one `s_axis` of `bsu_top`. The two blocks
+share only primitives (FIFO, reset synchronizer, RAM wrappers).
+
+```
+ head h (x NUM_HEADS), nothing shared between heads but the register file
+ s_axis[h] -> ingress -> hit FIFO, descriptor FIFO -> accumulator (two banks, 2P SRAM)
+                                                          |  sealed bank, bin by bin
+                                                          v
+                              scan (GROUP lanes: survival, log table, windows, runs, echo list)
+                                                          |  items
+                                                          v
+                              echo stage (offset divider, beat buffer, pacing) -> m_axis[h]
+ APB4 -> register file (shadow, arm, statistics, error counters) -> irq_o
+```
+
 ## Features
+
+### Blooming suppressor
 
 - One to four heads, each up to MAX_COLS (64 to 1024) columns by 1024 rows,
   one to four echoes per pixel, 32-bit AXI4-Stream input per head that never
@@ -40,6 +62,36 @@ SG13G2 with the PDK's SRAM macros.
 The specification is `doc/interface.rst`, the design is explained in
 `doc/architecture.rst`, and the review findings are in `doc/design_review.rst`.
 
+### Histogram engine
+
+- One to four heads (NUM_HEADS), each with its own pipeline; groups of 8, 16
+  or 32 pixels (GROUP), 256 to 1024 bins per pixel (BINS, at most 32 x GROUP),
+  one to four echoes per pixel (ECHOES), up to 1024 columns (MAX_COLS).
+- 32-bit photon beats per head with shot, group, line and frame markers, one
+  per cycle, never back-pressured; framing checks (short and long line,
+  truncated and long frame, too many shots, hit FIFO overflow, disable), each
+  counted, with the open group sealed as a discard group and no other head
+  touched; hits beyond the histogram, second hits of a lane in one shot and bad
+  lanes discarded and counted.
+- Two histogram banks per head in two-port SRAM, one hit per cycle with
+  forwarding, cleared behind the scan.
+- Coates pile-up correction from a generated 256-entry log table, telescoped
+  window sums, ambient from a blind zone, threshold with raw-count and
+  survival guards, runs with width and pile-up flag, and an echo list of at
+  most ECHO_LIMIT entries in range order with evictions counted.
+- Echo range with a parabolic sub-bin offset (a pipelined divider, no divide
+  operator), or the center of the peak bin for a piled-up echo; amplitude
+  above ambient; pixel starts spaced by PIXEL_GAP.
+- Every group carries a copy of its frame's committed configuration, so no
+  group runs on two configurations.
+- APB4 register file with per-head shadow registers committed whole at a frame
+  start, per-frame statistics, error counters and an interrupt. The C header is
+  `sw/bsu_hist_regs.h`.
+
+The engine's specification is `doc/hist_interface.rst`, its design is explained
+in `doc/hist_architecture.rst`, and its review findings (HR-1 to HR-5) are in
+`doc/design_review.rst`.
+
 ## Running the checks
 
 The test command, which CI runs through `.ci/run`, is
@@ -48,22 +100,25 @@ The test command, which CI runs through `.ci/run`, is
 make -k ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on every shipped build, and
-the formatter's check of the RTL and the testbench), `make test`
-(reference-model tests, unit testbenches, the top-level scenes in the
-four-state simulator and in Verilator, and the register-header test through
-DPI), `make elab` (the synthesis tool reads the whole design and refuses
-latches, loops and undriven or multiply driven nets), `make coverage` (line,
-branch and cover-point counts of every Verilator run of `make test`, merged by
+Every target covers both blocks. It runs `make lint` (Verilator `-Wall` and
+slang on every shipped build of each top, and the formatter's check of the RTL
+and the testbenches), `make test` (reference-model tests, unit testbenches,
+the top-level scenes of each block in the four-state simulator and in
+Verilator, and the register-header tests through DPI), `make elab` (the
+synthesis tool reads each whole design and refuses latches, loops and
+undriven or multiply driven nets), `make coverage` (line, branch and
+cover-point counts of every Verilator run of `make test`, merged by
 `dv/coverage.py` and checked against 90 % per file and in total and against
 the cover points of `doc/test_plan.rst`), `make formal` (SymbiYosys proofs,
 see `formal/README.rst`) and `make mutants` (the deliberate test bugs of
 `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against
-its unit test).
+its test).
 
-Outside CI, `make quality` measures the masking quality on the RTL's output,
-`make synth` synthesizes and times the default build, `make pnr` lays out a
-reduced build (see `pnr/README.rst`) and `make signoff` runs the equivalence
+Outside CI, `make quality` measures the suppressor's masking quality on the
+RTL's output, `make quality-hist` measures the engine's echo quality on the
+reference model, `make synth` and `make synth-hist` synthesize and time the
+default build of each block, `make pnr` lays out a reduced build of the
+suppressor (see `pnr/README.rst`) and `make signoff` runs the equivalence
 check and the gate-level runs. The vendor tools behind these targets are
 described in `tools/README.rst`.
 
@@ -100,7 +155,9 @@ Coverage per RTL file, from the same `make coverage` run (187 top-level and
 
 | File | Lines | Branches |
 |---|---|---|
-| `bsu_window_former.sv` | 100 % (332) | 99.2 % (132 of 133) |
+| `bsu_window_former.sv` | 100 % (196) | 100 % (71) |
+| `bsu_window_flush.sv` | 100 % (123) | 98.1 % (53 of 54) |
+| `bsu_window_park.sv` | 100 % (13) | 100 % (8) |
 | `bsu_scorer.sv` | 100 % (339) | 100 % (96) |
 | `bsu_scorer_lane.sv` | 100 % (73) | 100 % (21) |
 | `bsu_scheduler.sv` | 100 % (169) | 100 % (84) |
@@ -135,14 +192,46 @@ Proofs of `make formal`, with their reach (details and sizes in
 | commit: register file, classifier and FIFO keep every pixel on its own configuration | k-induction; PDR | unbounded |
 | commit: a frame's bank holds until its token leaves the scorer | k-induction | unbounded, R = 1 and 2 |
 
-The layout, sign-off and masking-quality figures were measured on the RTL as
-landed with this README.
+The layout, sign-off and masking-quality figures were measured on the
+suppressor's RTL before its window former was split into three modules (the
+former proper, the flush sweeps and the parked-abort queue). The split changed
+no behavior: the equivalence checker proved the old RTL equal to the new
+design's synthesized netlist at R = 2 with three echoes and at R = 1 with one,
+and the top-level regression gave the same verdicts and run logs on all 420
+runs before and after.
+
+### Histogram engine
+
+The default engine build is NUM_HEADS 2, GROUP 16, BINS 512, ECHOES 3,
+MAX_COLS 512. The requirements set no target for the engine's quality figures,
+so they are reported as measured.
+
+| Result | Target | Measured | Measured by |
+|---|---|---|---|
+| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 118 of 118 runs pass (59 scene runs at ten builds x 2 simulators) | `make test` |
+| unit testbenches of the accumulator and the lane, both simulators | every run | 16 of 16 pass (5 and 3 builds) | `make test` |
+| register-header test through DPI, both simulators | every run | 6 of 6 pass (3 builds) | `make test` |
+| latency after a group end, idle engine (specification: `BINS + W + GROUP x max(PIXEL_GAP, ECHO_LIMIT) + 64`) | within the bound | 561 of 628 cycles (`hand_worked`), 560 of 628 (`empty_pixels`), 1,415 of 1,508 at `PIXEL_GAP` 58 (`pixel_gap`) | `make test` |
+| sustained group interval, default build | none set | group ends every 596 cycles keep up (`rate_inside`); a head clearly outside the rule overflows, counted (`rate_outside`) | `make test` |
+| reference head at the largest BINS of each GROUP | keeps up | no error, every group sent (`review_hr4`) | `make test` |
+| true surface echoes reported within one bin of their range | none set | 53.3 % of 2,230 (reference model on physical scenes) | `make quality-hist` |
+| false echoes per pixel | none set | 0.038 over 3,072 pixels (reference model) | `make quality-hist` |
+| second echoes recovered behind a piled-up first, with / without the correction | none set | 54.8 % / 0.7 % of 1,024 (reference model; the uncorrected variant exists in the model only) | `make quality-hist` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.415 ns with ideal clocks and no repair; +0.033 ns by the layout estimate | `make synth-hist` |
+| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 201,178 cells (42,403 registers), 5.93 mm2 | `make synth-hist` |
+| line and branch coverage of every engine file | at least 90 % each | every engine file at least 95.9 % of lines and 91.7 % of branches (`bsu_sram_2p.sv`), most at 100 % (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| mutants of the engine's draw killed by their tests | at most two waived | 26 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 2 survivors listed as known issues (M46, M57) | `make mutants` |
+| formal proofs at small sizes (GROUP 2, BINS 8): hit counting and bank ownership, descriptors through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
+
+The quality figures come from the reference model, which matches the RTL bit
+for bit on every regression scene. The engine has not been laid out yet, and
+its gate-level runs are not written.
 
 ## Release
 
-This release of the block holds every feature listed above, as the
-specification in `doc/interface.rst` describes it, and the results in the table
-were measured on it. `make -k ci` passed on a clean clone with an empty home
+The suppressor's release holds every feature listed above, as the
+specification in `doc/interface.rst` describes it, and the results in its
+table were measured on it. `make -k ci` passed on a clean clone with an empty home
 folder (lint, test, elab, coverage, formal and mutants); its wall time on this
 eight-core machine was 33 minutes, with `make pnr` and `make quality` running
 beside it for the first 15. `make pnr` and `make signoff` passed on the
@@ -150,6 +239,14 @@ reduced build. No known issue corrupts a record or hangs the block. Every
 failing scene below loses a frame that is counted as a head error. Most of them
 lie outside a limit that the specification states, but the one-head cases at
 the fastest pixel rate lie inside it.
+
+The histogram engine is new and not released yet. Every unit of its plan is in
+RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
+simulators, with unit testbenches for the accumulator and the lane, the
+register-header test, proofs, mutants and coverage in `make -k ci`, and one
+synthesis run of the default build. It has not been laid out, it has no
+gate-level runs, and the system test that chains it into the suppressor is not
+written yet.
 
 ## Known issues
 
@@ -174,3 +271,21 @@ weakness, one line each with its reason. The main ones:
   minutes, but a netlist with one gate changed ended without an answer after
   30 minutes rather than with a counterexample; `make signoff` fails on it
   either way.
+
+For the histogram engine:
+
+- No system test chains `bsu_hist_top` into `bsu_top` yet, so the
+  suppressor's records behind the engine are not checked against a chained
+  model, and the retroreflector sweep is checked at the engine's output only.
+- The engine is not laid out. The layout's configuration and the gate-level
+  runs know the single-port macros only.
+- Far above saturation the survivors run out on the pulse's leading edge, so a
+  piled-up echo's range moves onto that edge, up to six bins before the
+  reflector's center (scene `review_hr2`).
+- The model cannot tell exactly which beat overflows the hit FIFO, so the
+  overflow scenes compare the output as an in-order prefix and check the
+  counters, and no RTL scene refuses a frame start for lack of room.
+- Mutants M46 and M57 survive their tests. By reading both are equivalent at
+  the ports, but neither has a proof or a test yet.
+- Raster order per head is checked by an assertion in every simulation; the
+  proofs cover the echo stage in a constrained environment only.
