@@ -612,11 +612,12 @@ module bsu_hist_ingress
 
   // Cover points
   `BSU_COVER(cov_truncation_with_hit, start_accept && in_frame && hit_accept, clk_i, rst_ni)
-  `BSU_COVER(cov_refused_start, start_seen && !start_room, clk_i, rst_ni)
+  `BSU_COVER(cov_hist_refused_start, start_seen && !start_room, clk_i, rst_ni)
   `BSU_COVER(cov_overflow_group_end, overflow && ends_group, clk_i, rst_ni)
   `BSU_COVER(cov_too_many_shots, too_many_shots, clk_i, rst_ni)
-  `BSU_COVER(cov_disable_with_beat, disable_abort && in_valid_q, clk_i, rst_ni)
+  `BSU_COVER(cov_hist_disable_with_beat, disable_abort && in_valid_q, clk_i, rst_ni)
   `BSU_COVER(cov_commit, commit_o, clk_i, rst_ni)
-  `BSU_COVER(cov_watch_ended, in_valid_q && (state_q == STATE_COMPLETE) && !enable_i, clk_i, rst_ni)
+  `BSU_COVER(cov_hist_watch_ended, in_valid_q && (state_q == STATE_COMPLETE) && !enable_i, clk_i,
+             rst_ni)
 
 endmodule

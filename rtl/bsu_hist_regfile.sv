@@ -304,7 +304,7 @@ module bsu_hist_regfile
   // verilog_format: on
 
   // Cover points
-  `BSU_COVER(cov_irq_clear_meets_event, |(irq_clear & irq_event), clk_i, rst_ni)
+  `BSU_COVER(cov_hist_irq_clear_meets_event, |(irq_clear & irq_event), clk_i, rst_ni)
   `BSU_COVER(cov_error_access, pready_o && pslverr_o, clk_i, rst_ni)
 
 endmodule

@@ -340,9 +340,9 @@ module bsu_hist_regfile_head
 
   // Cover points
   // verilog_format: off
-  `BSU_COVER(cov_shadow_write_at_commit, commit_i && |(write_word & SHADOW_MAP), clk_i, rst_ni)
-  `BSU_COVER(cov_arm_write_at_commit, commit_i && arm_set, clk_i, rst_ni)
-  `BSU_COVER(cov_count_clear_meets_error,
+  `BSU_COVER(cov_hist_shadow_write_at_commit, commit_i && |(write_word & SHADOW_MAP), clk_i, rst_ni)
+  `BSU_COVER(cov_hist_arm_write_at_commit, commit_i && arm_set, clk_i, rst_ni)
+  `BSU_COVER(cov_hist_count_clear_meets_error,
              |(write_word[ERR_SHORT_LINE+:ERROR_COUNTERS] & error_hit), clk_i, rst_ni)
   // verilog_format: on
 
