@@ -390,6 +390,11 @@ def main():
     for path in design:
         unit = units[path]
         if points and not unit.lines and not unit.branches:
+            # A package of types, constants and elaboration-time functions has no
+            # statement that runs, so it is listed as such instead of failing.
+            if path.endswith("_pkg.sv"):
+                out.append(f"{path:32s} no statement that runs (package)")
+                continue
             problems.append(f"{path}: no line or branch points in the merged report")
         line_hit, line_total, arm_hit, arm_total = figures(unit)
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, arm_hit, arm_total))]
