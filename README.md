@@ -150,8 +150,9 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
-Coverage per RTL file, from the same `make coverage` run (187 top-level and
-16 unit runs):
+Coverage per RTL file of the suppressor, from the same `make coverage` run,
+which merged 246 top-level runs (187 of the suppressor, 59 of the engine) and
+24 unit runs:
 
 | File | Lines | Branches |
 |---|---|---|
@@ -219,7 +220,7 @@ so they are reported as measured.
 | second echoes recovered behind a piled-up first, with / without the correction | none set | 54.8 % / 0.7 % of 1,024 (reference model; the uncorrected variant exists in the model only) | `make quality-hist` |
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.415 ns with ideal clocks and no repair; +0.033 ns by the layout estimate | `make synth-hist` |
 | cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 201,178 cells (42,403 registers), 5.93 mm2 | `make synth-hist` |
-| line and branch coverage of every engine file | at least 90 % each | every engine file at least 95.9 % of lines and 91.7 % of branches (`bsu_sram_2p.sv`), most at 100 % (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage of every engine file | at least 90 % each | 99.5 % of lines (1,096 of 1,101) and 99.8 % of branches (487 of 488) in total; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 91.7 % of branches (`bsu_sram_2p.sv`), the packages hold no statement that runs (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | mutants of the engine's draw killed by their tests | at most two waived | 26 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 2 survivors listed as known issues (M46, M57) | `make mutants` |
 | formal proofs at small sizes (GROUP 2, BINS 8): hit counting and bank ownership, descriptors through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
@@ -231,14 +232,21 @@ its gate-level runs are not written.
 
 The suppressor's release holds every feature listed above, as the
 specification in `doc/interface.rst` describes it, and the results in its
-table were measured on it. `make -k ci` passed on a clean clone with an empty home
-folder (lint, test, elab, coverage, formal and mutants); its wall time on this
-eight-core machine was 33 minutes, with `make pnr` and `make quality` running
-beside it for the first 15. `make pnr` and `make signoff` passed on the
-reduced build. No known issue corrupts a record or hangs the block. Every
+table were measured on it. `make pnr` and `make signoff` passed on the reduced
+build. No known issue corrupts a record or hangs the block. Every
 failing scene below loses a frame that is counted as a head error. Most of them
 lie outside a limit that the specification states, but the one-head cases at
 the fastest pixel rate lie inside it.
+
+For this landing, `make -k ci` ran on a clean clone with an empty home folder
+in 29 minutes on this eight-core machine, with both blocks in every target.
+Lint, test, elab, formal (61 tasks) and mutants (60 active rows) passed.
+Coverage failed on two points: the engine's packages have no statement that
+runs, and two engine cover points had the names of plan points of the
+suppressor. Both were fixed (`dv/coverage.py` lists such a package as such,
+and the engine's cover points got names of their own), and the targets they
+touch were run again on the fixed clone: the formatter check, the engine's
+top-level regression and header test, and coverage, which then passed.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
