@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Histogram engine regression: generate the scenes, build the testbench, run every scene in both simulators."""
 
-import argparse
 import os
 import subprocess
 import sys
@@ -26,7 +25,6 @@ KNOWN_PREFIX = "hist:"
 
 GENERATE_LIMIT_S = run_tests.GENERATE_LIMIT_S
 COMPILE_LIMIT_S = run_tests.COMPILE_LIMIT_S
-RUN_LIMIT_S = run_tests.RUN_LIMIT_S
 
 # First guesses for the order of the runs
 GUESS_GENERATE_S = 20.0
@@ -181,20 +179,8 @@ def run_sim4(scene, build_dir, limit, trace, rtl_list):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sim", choices=("verilator", "sim4", "both"), default="both")
-    parser.add_argument("--only", help="run only this scene name")
-    parser.add_argument("--tests", default=str(REGRESSION), help="test list to read")
-    parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8),
-                        help="parallel runs (default: CPU count, at most 8)")
-    parser.add_argument("--build-dir", default=str(ROOT / "build" / "hist"))
-    parser.add_argument("--timeout", type=int, default=RUN_LIMIT_S,
-                        help="wall-clock limit per run in seconds")
-    parser.add_argument("--rtl-list", default=str(RTL_LIST), help="design file list")
-    parser.add_argument("--trace", action="store_true", help="print every beat and access")
-    parser.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
-                        help="Verilator builds count lines, branches and cover points "
-                             "into BUILD/coverage (on by default)")
+    parser = run_tests.argument_parser(__doc__, REGRESSION, ROOT / "build" / "hist", RTL_LIST,
+                                       "beat")
     args = parser.parse_args()
     build_dir = Path(args.build_dir).resolve()
     simulators = SIMULATORS if args.sim == "both" else (args.sim,)

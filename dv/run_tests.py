@@ -338,21 +338,27 @@ def known_reason(known, scene, simulator):
     return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def argument_parser(description, tests, build_dir, rtl_list, traced):
+    """Options of a top-level runner; the engine's runner takes the same ones."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--sim", choices=("verilator", "sim4", "both"), default="both")
     parser.add_argument("--only", help="run only this scene name")
-    parser.add_argument("--tests", default=str(REGRESSION), help="test list to read")
+    parser.add_argument("--tests", default=str(tests), help="test list to read")
     parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8),
                         help="parallel runs (default: CPU count, at most 8)")
-    parser.add_argument("--build-dir", default=str(ROOT / "build"))
+    parser.add_argument("--build-dir", default=str(build_dir))
     parser.add_argument("--timeout", type=int, default=RUN_LIMIT_S,
                         help="wall-clock limit per run in seconds")
-    parser.add_argument("--rtl-list", default=str(RTL_LIST), help="design file list")
-    parser.add_argument("--trace", action="store_true", help="print every record and access")
+    parser.add_argument("--rtl-list", default=str(rtl_list), help="design file list")
+    parser.add_argument("--trace", action="store_true", help=f"print every {traced} and access")
     parser.add_argument("--coverage", action=argparse.BooleanOptionalAction, default=True,
                         help="Verilator builds count lines, branches and cover points "
                              "into BUILD/coverage (on by default)")
+    return parser
+
+
+def main():
+    parser = argument_parser(__doc__, REGRESSION, ROOT / "build", RTL_LIST, "record")
     args = parser.parse_args()
     build_dir = Path(args.build_dir).resolve()
     simulators = SIMULATORS if args.sim == "both" else (args.sim,)
