@@ -64,9 +64,12 @@ rows adds the old width, and each sweep column subtracts the new width, so the
 sweeps end as the new frame's row R-1 ends and need no divider. The first pixel
 adds the old width twice, so the sweeps run one pixel ahead. Without that lead
 the columns paid by the last pixel of row R-1 would still be swept when row R
-arrives, and a row R at full rate would pile up in the pixel FIFO. A write of the
-next frame's row k waits until sweep k has read that column, and such a waiting
-write gets its sweep column at once.
+arrives, and a row R at full rate would pile up in the pixel FIFO. A wider frame
+adds its own width instead, which pays one column per pixel. At the old width
+its sweeps would fall behind its pixels, and every pixel of row 0 below the old
+width would have to force its own column. A write of the next frame's row k
+waits until sweep k has read that column, and such a waiting write gets its
+sweep column at once.
 
 With one head the sweeps use every free slot. The first column is read in the
 flush's setup cycle, and the next is requested in the cycle in which a pixel

@@ -475,10 +475,11 @@ that read the line store without new input. While no next frame has started,
 each sweep is paced to last as long as the frame's last line took to arrive, so
 a head's output rate stays near its input rate. Once the next frame streams,
 the sweeps keep step with its pixels instead. Each pixel of its first R rows
-allows ``COLS_prev / COLS`` sweep columns, where ``COLS_prev`` is the width of
-the frame being flushed, and the first pixel allows twice that, so the sweeps
-run one pixel ahead and the last sweep ends as the new frame's row R-1 ends. A
-pixel that needs a column that is not swept yet gets that sweep at once.
+allows ``max(COLS_prev, COLS) / COLS`` sweep columns, where ``COLS_prev`` is the
+width of the frame being flushed, and the first pixel allows twice that, so the
+sweeps run one pixel ahead and the last sweep ends as the new frame's row R-1
+ends, or earlier for a wider frame. A pixel that needs a column that is not
+swept yet gets that sweep at once.
 
 A sweep column and a pixel of the new frame share the head's line-store slot,
 which comes once in ``NUM_HEADS`` cycles. A frame as wide as the one before

@@ -123,6 +123,7 @@ module bsu_window_flush
 
   // Step balance
   logic                    dda_on_q;
+  logic  [      DDA_W-1:0] dda_earn_q;
   logic  [      DDA_W-1:0] dda_cost_q;
   logic  [      DDA_W-1:0] dda_net_q;
   logic  [  DDA_LOW_W-1:0] dda_low_q;
@@ -154,6 +155,7 @@ module bsu_window_flush
   logic  [    DDA_LOW_W:0] dda_low_sum;
   logic  [      DDA_W-1:0] dda_net;
   logic  [      DDA_W-1:0] dda_first;
+  logic                    dda_wider;
   logic                    dda_ready;
   logic                    dda_pair_ready;
   logic  [    DDA_LOW_W:0] dda_pair_low_sum;
@@ -219,20 +221,24 @@ module bsu_window_flush
 
   // Step balance: every pixel of the next frame earns the flushed width and
   // every sweep column costs the new width, so R x COLS_new pixels pay for
-  // R x COLS_old columns. We hold the balance less one column's cost, from the
-  // count of the frame's first pixel on, and sweeps forced by a waiting pixel
-  // are paid too. A column is paid in the first cycle of its request, because
-  // the grant depends on the pixel's own request. A second accumulator holds
-  // the balance less two columns' cost, for a raise before the payment is in.
-  // The first pixel earns twice, so the sweeps run one pixel ahead and use the
-  // spare slots of row R-1. Paid only as it arrives, the last pixel's columns
-  // would take COLS_old / COLS_new slots after row R-1 ends, and a row R at
-  // full rate would pile up in the pixel FIFO behind them (16 pixels for a
-  // 16-column frame after a 512-column one).
+  // R x COLS_old columns. A wider frame earns its own width instead, one column
+  // per pixel, because its pixels below COLS_old wait for their columns and a
+  // slower sweep would make every one of them force its own. We hold the
+  // balance less one column's cost, from the count of the frame's first pixel
+  // on, and sweeps forced by a waiting pixel are paid too. A column is paid in
+  // the first cycle of its request, because the grant depends on the pixel's
+  // own request. A second accumulator holds the balance less two columns'
+  // cost, for a raise before the payment is in. The first pixel earns twice,
+  // so the sweeps run one pixel ahead and use the spare slots of row R-1.
+  // Paid only as it arrives, the last pixel's columns would take
+  // COLS_old / COLS_new slots after row R-1 ends, and a row R at full rate
+  // would pile up in the pixel FIFO behind them (16 pixels for a 16-column
+  // frame after a 512-column one).
   assign dda_start = flush_q && in_frame_i && stat_valid_i && stat_start_i;
   assign dda_spend = flush_req_q && flush_req_new_q && dda_on_q;
-  assign dda_net = DDA_W'(flush_cols_q) - DDA_W'(cols_i);
-  assign dda_first = DDA_W'({flush_cols_q, 1'b0}) - DDA_W'(cols_i);
+  assign dda_wider = (cols_i > flush_cols_q);
+  assign dda_net = dda_wider ? '0 : DDA_W'(flush_cols_q) - DDA_W'(cols_i);
+  assign dda_first = dda_wider ? DDA_W'(cols_i) : DDA_W'({flush_cols_q, 1'b0}) - DDA_W'(cols_i);
   assign dda_ready = dda_on_q && !split_negative(
       dda_high_q[DDA_HIGH_W-1], &dda_high_q, dda_carry_q
   );
@@ -244,7 +250,7 @@ module bsu_window_flush
     case ({
       stat_valid_i, dda_spend
     })
-      2'b10:   dda_step = DDA_W'(flush_cols_q);
+      2'b10:   dda_step = dda_earn_q;
       2'b01:   dda_step = dda_cost_q;
       2'b11:   dda_step = dda_net_q;
       default: dda_step = '0;
@@ -263,6 +269,7 @@ module bsu_window_flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dda_on_q    <= 1'b0;
+      dda_earn_q  <= '0;
       dda_cost_q  <= '0;
       dda_net_q   <= '0;
       dda_low_q   <= '0;
@@ -275,6 +282,7 @@ module bsu_window_flush
       dda_on_q <= 1'b0;
     end else if (dda_start) begin
       dda_on_q    <= 1'b1;
+      dda_earn_q  <= dda_wider ? DDA_W'(cols_i) : DDA_W'(flush_cols_q);
       dda_cost_q  <= -DDA_W'(cols_i);
       dda_net_q   <= dda_net;
       dda_low_q   <= dda_first[DDA_LOW_W-1:0];
