@@ -73,9 +73,21 @@ sweep column at once.
 
 With one head the sweeps use every free slot. The first column is read in the
 flush's setup cycle, and the next is requested in the cycle in which a pixel
-write or the previous column is granted. An abort that meets a flush owns no
-step. Its marker waits in an eight-entry queue and follows the flush's own
-marker in arrival order, while the next frame streams in behind the sweeps.
+write or the previous column is granted. A pixel at P = 2 needs every slot, and
+a sweep that a waiting pixel forces only goes out a cycle later, which loses
+that cycle's slot. So a pixel write whose next position is not swept yet
+requests that column at once, and a request counts on the room that this
+cycle's pop leaves in the step queue. For the same reason the lone head's step
+queue has eight entries instead of four, so a burst of engine work does not
+stop the reads.
+
+An abort that meets a flush owns no step. Its marker waits in an eight-entry
+queue and follows the flush's own marker in arrival order, while the next frame
+streams in behind the sweeps. An abort in the cycle after a pixel write takes
+the statistics that are being counted in that cycle, so a cut frame's marker
+and the next frame's start pixel that shares its entry cost two cycles, not
+four. Only an abort right after a frame's last write waits, for the flush
+setup, and then parks.
 
 Each head has its own former, built from four modules. The former proper owns
 the line-store port and the step queue, and decides in every cycle which pixel,
@@ -90,7 +102,8 @@ slots and statistics from it.
      - Contents
    * - ``bsu_window_former``
      - pixel FIFO handshake, frame parity and ring pointers, frame statistics,
-       busy bits of the two banks, line-store port, four-entry step queue
+       busy bits of the two banks, line-store port, step queue (four entries,
+       eight with one head)
    * - ``bsu_window_flush``
      - flush state and sweep counters, line-time measure and pace credits,
        step-balance DDA, flush statistics, the ``swept`` test and the slot

@@ -183,6 +183,7 @@ module bsu_top
     );
 
     bsu_window_former #(
+        .NUM_HEADS    (NUM_HEADS),
         .HEAD         (h),
         .MAX_COLS     (MAX_COLS),
         .ECHOES       (ECHOES),

@@ -35,7 +35,8 @@ module bsu_window_flush
     // Pixel at the FIFO output
     input logic [ROW_W-1:0] pix_row_i,
     input logic [COL_W-1:0] pix_col_i,
-    input logic             pixel_pending_i,
+    input logic             pix_line_end_i,
+    input logic             pixel_due_i,
     input logic             pixel_go_i,
     input logic             pix_req_i,
     input logic             pix_write_gnt_i,
@@ -51,8 +52,9 @@ module bsu_window_flush
     input logic [STAT_W-1:0] echoes_in_i,
     input logic [STAT_W-1:0] sat_pixels_i,
 
-    // Step queue room now, and for two columns after this cycle's pop
+    // Step queue room now, after this cycle's pop, and for two columns after it
     input logic queue_room_i,
+    input logic queue_room_after_i,
     input logic queue_room_next_i,
 
     // Line store grant
@@ -145,6 +147,9 @@ module bsu_window_flush
   logic                    flush_close;
   logic                    sweep_last_col;
   logic                    swept;
+  logic  [      ROW_W-1:0] next_row;
+  logic  [      COL_W-1:0] next_col;
+  logic                    next_swept;
   logic                    pace_tick;
   logic  [       PACE_W:0] line_back;
   logic  [       PACE_W:0] pace_step;
@@ -174,6 +179,12 @@ module bsu_window_flush
                  (!flush_q || (32'(sweep_q) > 32'(pix_row_i)) ||
                   ((32'(sweep_q) == 32'(pix_row_i)) && (sweep_col_q > pix_col_i)));
 
+  // Position that follows the pixel at the FIFO output
+  assign next_row = pix_line_end_i ? pix_row_i + 1'b1 : pix_row_i;
+  assign next_col = pix_line_end_i ? '0 : pix_col_i + 1'b1;
+  assign next_swept = (32'(sweep_q) > 32'(next_row)) ||
+                      ((32'(sweep_q) == 32'(next_row)) && (sweep_col_q > next_col));
+
   // Until the next frame starts, a sweep column needs a pace credit. Once it
   // streams, the step balance decides. A pixel or abort that waits for a sweep
   // gets it at once in both cases, or the two sides would wait for each other.
@@ -185,14 +196,20 @@ module bsu_window_flush
   // pixel that could go, or that this grant lets go. It is never forced, and it
   // needs room for both columns after this cycle's pop. When the granted
   // column is paid in this cycle we check the balance less two columns.
+  //
+  // A sweep that a waiting pixel forces goes out a cycle after the raise, and
+  // with one head that cycle's slot is lost. So a write whose next position is
+  // not swept yet forces that sweep at once, and a raise without a pending
+  // request only needs room after this cycle's pop, because nothing else
+  // allocates while sweeps are left.
   assign sweep_more = !sweep_last_col || (32'(sweep_q) + 1 < R);
   assign sweep_serves = (32'(sweep_q) == 32'(pix_row_i)) && (sweep_col_q == pix_col_i);
   assign flush_paced_next = !in_frame_i ? credit_q : dda_spend ? dda_pair_ready : dda_ready;
   assign flush_raise = flush_reads_left &&
-                       ((!flush_req_q && queue_room_i && (!pix_req_i || pix_write_gnt_i) &&
-                         (flush_paced || waits_on_flush_i)) ||
+                       ((!flush_req_q && queue_room_after_i && (!pix_req_i || pix_write_gnt_i) &&
+                         (flush_paced || waits_on_flush_i || (pix_write_gnt_i && !next_swept))) ||
                         (flush_read_gnt && sweep_more && queue_room_next_i && flush_paced_next &&
-                         !(pixel_pending_i && (pixel_go_i || sweep_serves))));
+                         !(pixel_due_i && (pixel_go_i || sweep_serves))));
   assign flush_read_gnt = flush_req_q && ls_gnt_i;
   assign flush_close = flush_q && !flush_reads_left && queue_room_i;
 

@@ -11,6 +11,7 @@
 module bsu_window_former
   import bsu_pkg::*;
 #(
+    parameter int unsigned NUM_HEADS     = 2,
     parameter int unsigned HEAD          = 0,
     parameter int unsigned MAX_COLS      = 512,
     parameter int unsigned ECHOES        = 3,
@@ -71,8 +72,11 @@ module bsu_window_former
   localparam int unsigned CTR_PTR_W = (CTR_SLOTS > 1) ? $clog2(CTR_SLOTS) : 1;
   localparam int unsigned SWEEP_W = $clog2(R + 1);
   // Four entries cover the two-cycle read return and a scheduler that answers a
-  // cycle late. The pointers wrap on their own.
-  localparam int unsigned STEP_DEPTH = 4;
+  // cycle late. A lone head gets a line-store slot every cycle, and at P = 2
+  // it needs every one of them, so a slot lost to a full queue is never made
+  // up. We give it eight entries, which ride out a burst of engine work as
+  // long as four entries do at two heads. The pointers wrap on their own.
+  localparam int unsigned STEP_DEPTH = (NUM_HEADS == 1) ? 8 : 4;
   localparam int unsigned IDX_W = $clog2(STEP_DEPTH);
   localparam int unsigned COUNT_Q_W = $clog2(STEP_DEPTH + 1);
   // Aborts that meet a flush are parked until its own marker is queued. Eight
@@ -143,6 +147,8 @@ module bsu_window_former
   logic      [ CTR_PTR_W-1:0] start_ctr_ptr_q;
   logic      [    STAT_W-1:0] echoes_in_q;
   logic      [    STAT_W-1:0] sat_pixels_q;
+  logic      [    STAT_W-1:0] echoes_in_d;
+  logic      [    STAT_W-1:0] sat_pixels_d;
   logic                       abort_done_q;
   logic                       read_done_q;
   logic      [           1:0] busy_q;
@@ -192,6 +198,7 @@ module bsu_window_former
   logic      [     IDX_W-1:0] tail_q;
   logic      [ COUNT_Q_W-1:0] count_q;
   logic                       queue_room;
+  logic                       queue_room_after;
   logic                       queue_room_next;
   read_tag_t                  tag_d;
   read_tag_t [           1:0] tag_q;
@@ -200,6 +207,7 @@ module bsu_window_former
   // Head entry decode
   logic                       abort_pending;
   logic                       pixel_pending;
+  logic                       pixel_due;
   logic                       center_row;
   logic                       swept;
   logic                       pixel_go;
@@ -229,6 +237,7 @@ module bsu_window_former
 
   assign geom = bank_i[parity_q].geom;
   assign queue_room = (32'(count_q) < STEP_DEPTH);
+  assign queue_room_after = queue_room || step_pop;
   assign queue_room_next = (32'(count_q) + 1 < STEP_DEPTH + 32'(step_pop));
   assign pix_echo_count = valid_echoes(pix_echoes_i);
   assign sum_ptr_next = sum_ptr_q + 1'b1;
@@ -258,11 +267,13 @@ module bsu_window_former
   // no step. We park its marker and queue it behind the flush's own, so the
   // next frame can stream in behind the sweeps meanwhile. Parked markers leave
   // in arrival order once the flush has closed, and center rows wait for them.
-  // An abort also waits out the cycle after a pixel write, until that pixel is
-  // in the statistics it carries.
-  assign abort_now = abort_pending && !stat_valid_q && !flush_q && !late_q && queue_room;
-  assign abort_park = abort_pending && !stat_valid_q && flush_q && !park_full;
+  // An abort right after a frame's last write waits for the flush to be set up
+  // and parks, because a marker queued ahead of the sweeps would clear the
+  // flushed frame's window.
+  assign abort_now = abort_pending && !stat_end_q && !flush_q && !late_q && queue_room;
+  assign abort_park = abort_pending && flush_q && !park_full;
   assign abort_go = abort_now || abort_park;
+  assign pixel_due = pix_valid_i && pix_hdr_i.pixel_valid && (!abort_pending || abort_go);
   assign late_alloc = late_q && !flush_q && queue_room;
   assign frame_done = pix_write_gnt && pix_hdr_i.frame_end;
 
@@ -325,8 +336,9 @@ module bsu_window_former
   end
 
   // Frame statistics. A pixel is counted in the cycle after its write, which
-  // keeps the pixel FIFO read out of the counters' carry chains. Aborts and the
-  // flush read the counters a cycle later still, when the last pixel is in.
+  // keeps the pixel FIFO read out of the counters' carry chains. The flush reads
+  // the counters a cycle later still, and an abort in the counting cycle takes
+  // the sums that are being written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_valid_q  <= 1'b0;
@@ -352,10 +364,13 @@ module bsu_window_former
       echoes_in_q  <= '0;
       sat_pixels_q <= '0;
     end else if (stat_valid_q) begin
-      echoes_in_q  <= (stat_start_q ? '0 : echoes_in_q) + STAT_W'(stat_echoes_q);
-      sat_pixels_q <= (stat_start_q ? '0 : sat_pixels_q) + STAT_W'(stat_sat_q);
+      echoes_in_q  <= echoes_in_d;
+      sat_pixels_q <= sat_pixels_d;
     end
   end
+
+  assign echoes_in_d  = (stat_start_q ? '0 : echoes_in_q) + STAT_W'(stat_echoes_q);
+  assign sat_pixels_d = (stat_start_q ? '0 : sat_pixels_q) + STAT_W'(stat_sat_q);
 
   // Banks in use. A parity stays busy from the first job-bearing row of its
   // frame until that frame's token has left the scorer, or until the frame
@@ -383,48 +398,50 @@ module bsu_window_former
       .CTR_PTR_W    (CTR_PTR_W),
       .SWEEP_W      (SWEEP_W)
   ) u_flush (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .bank_i           (bank_i),
-      .in_frame_i       (in_frame_q),
-      .parity_i         (parity_q),
-      .cols_i           (geom.cols),
-      .sum_ptr_i        (sum_ptr_q),
-      .ctr_ptr_i        (ctr_ptr_q),
-      .sum_ptr_next_i   (sum_ptr_next),
-      .ctr_ptr_next_i   (ctr_ptr_next),
-      .pix_row_i        (pix_hdr_i.row),
-      .pix_col_i        (pix_hdr_i.col),
-      .pixel_pending_i  (pixel_pending),
-      .pixel_go_i       (pixel_go),
-      .pix_req_i        (pix_req),
-      .pix_write_gnt_i  (pix_write_gnt),
-      .frame_done_i     (frame_done),
-      .waits_on_flush_i (waits_on_flush),
-      .stat_valid_i     (stat_valid_q),
-      .stat_start_i     (stat_start_q),
-      .stat_first_i     (stat_first_q),
-      .stat_end_i       (stat_end_q),
-      .stat_done_i      (stat_done_q),
-      .echoes_in_i      (echoes_in_q),
-      .sat_pixels_i     (sat_pixels_q),
-      .queue_room_i     (queue_room),
-      .queue_room_next_i(queue_room_next),
-      .ls_gnt_i         (ls_gnt_i),
-      .flush_o          (flush_q),
-      .flush_parity_o   (flush_parity_q),
-      .flush_rows_o     (flush_rows),
-      .flush_sum_ptr_o  (flush_sum_ptr_q),
-      .flush_ctr_ptr_o  (flush_ctr_ptr_q),
-      .sweep_o          (sweep_q),
-      .sweep_col_o      (sweep_col_q),
-      .sweep_last_col_o (sweep_last_col),
-      .swept_o          (swept),
-      .sweep_req_o      (flush_req_q),
-      .sweep_gnt_o      (flush_read_gnt),
-      .flush_close_o    (flush_close),
-      .flush_echoes_o   (flush_echoes_q),
-      .flush_sat_o      (flush_sat_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .bank_i            (bank_i),
+      .in_frame_i        (in_frame_q),
+      .parity_i          (parity_q),
+      .cols_i            (geom.cols),
+      .sum_ptr_i         (sum_ptr_q),
+      .ctr_ptr_i         (ctr_ptr_q),
+      .sum_ptr_next_i    (sum_ptr_next),
+      .ctr_ptr_next_i    (ctr_ptr_next),
+      .pix_row_i         (pix_hdr_i.row),
+      .pix_col_i         (pix_hdr_i.col),
+      .pix_line_end_i    (pix_hdr_i.line_end),
+      .pixel_due_i       (pixel_due),
+      .pixel_go_i        (pixel_go),
+      .pix_req_i         (pix_req),
+      .pix_write_gnt_i   (pix_write_gnt),
+      .frame_done_i      (frame_done),
+      .waits_on_flush_i  (waits_on_flush),
+      .stat_valid_i      (stat_valid_q),
+      .stat_start_i      (stat_start_q),
+      .stat_first_i      (stat_first_q),
+      .stat_end_i        (stat_end_q),
+      .stat_done_i       (stat_done_q),
+      .echoes_in_i       (echoes_in_q),
+      .sat_pixels_i      (sat_pixels_q),
+      .queue_room_i      (queue_room),
+      .queue_room_after_i(queue_room_after),
+      .queue_room_next_i (queue_room_next),
+      .ls_gnt_i          (ls_gnt_i),
+      .flush_o           (flush_q),
+      .flush_parity_o    (flush_parity_q),
+      .flush_rows_o      (flush_rows),
+      .flush_sum_ptr_o   (flush_sum_ptr_q),
+      .flush_ctr_ptr_o   (flush_ctr_ptr_q),
+      .sweep_o           (sweep_q),
+      .sweep_col_o       (sweep_col_q),
+      .sweep_last_col_o  (sweep_last_col),
+      .swept_o           (swept),
+      .sweep_req_o       (flush_req_q),
+      .sweep_gnt_o       (flush_read_gnt),
+      .flush_close_o     (flush_close),
+      .flush_echoes_o    (flush_echoes_q),
+      .flush_sat_o       (flush_sat_q)
   );
 
   // Abort markers
@@ -434,8 +451,10 @@ module bsu_window_former
     abort_step.parity     = in_frame_q ? parity_q : !parity_q;
     abort_step.cause      = pix_hdr_i.abort_cause;
     abort_step.row_r_seen = in_frame_q && row_r_seen_q;
-    abort_step.echoes_in  = in_frame_q ? echoes_in_q : '0;
-    abort_step.sat_pixels = in_frame_q ? sat_pixels_q : '0;
+    if (in_frame_q) begin
+      abort_step.echoes_in  = stat_valid_q ? echoes_in_d : echoes_in_q;
+      abort_step.sat_pixels = stat_valid_q ? sat_pixels_d : sat_pixels_q;
+    end
   end
 
   // Parked aborts

@@ -483,6 +483,7 @@ module tb_former;
     logic                             eof_done_work;
 
     bsu_window_former #(
+        .NUM_HEADS    (NUM_HEADS),
         .HEAD         (h),
         .MAX_COLS     (MAX_COLS),
         .ECHOES       (ECHOES),
