@@ -130,10 +130,12 @@ item carrying its record count, zero included.
 
 End-of-frame tokens follow each head's work through the scheduler, scorer and
 egress. They cost no engine cycle and carry the frame's statistics, which each
-unit fills in as the token passes.
-In the scorer a token's statistics wait in a slot of its head while only the
-head number runs down a side pipe beside the items, and the scheduler takes the
-head's next token once that slot is free.
+unit fills in as the token passes. In the scorer a token and its statistics
+run down a side pipe as deep as the items' pipe, so the token leaves behind
+every item its head issued before it. The pipe takes a token in every cycle,
+so tokens never wait for each other. That matters when frames are cut every
+few cycles, and when a flush ends and releases its parked abort markers one
+after another.
 
 Egress
 ------

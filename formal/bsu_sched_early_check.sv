@@ -16,8 +16,7 @@ module bsu_sched_early_check
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i,
-    input logic [NUM_HEADS-1:0]               eof_room_i
+    input logic [NUM_HEADS-1:0]               eof_valid_i
 );
 
   localparam int unsigned BOUND_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
@@ -51,7 +50,6 @@ module bsu_sched_early_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
-      .eof_room_i     (eof_room_i),
       .seen_o         (seen),
       .final_valid_o  (),
       .final_ready_o  (),
@@ -61,7 +59,6 @@ module bsu_sched_early_check
       .early_mask_o   (early_mask),
       .eof_valid_o    (),
       .eof_ready_o    (),
-      .eof_room_o     (),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()
@@ -170,10 +167,10 @@ module bsu_sched_early_check
     localparam int unsigned PHASES = 2 * ECHOES;
     localparam int unsigned TURN_W = BOUND_W + WEIGHT_W + 4;
 
-    logic                                 owner;
-    logic       [ WEIGHT_W-1:0]           credit;
-    logic       [NUM_HEADS-1:0]           in_second;
-    echo_mask_t [NUM_HEADS-1:0]           in_done;
+    logic                                   owner;
+    logic       [ WEIGHT_W-1:0]             credit;
+    logic       [NUM_HEADS-1:0]             in_second;
+    echo_mask_t [NUM_HEADS-1:0]             in_done;
     logic       [NUM_HEADS-1:0][TURN_W-1:0] turn_done;
 
     assign owner     = u_env.u_scheduler.early_owner_q;

@@ -20,7 +20,6 @@ module bsu_sched_env
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
     input logic [NUM_HEADS-1:0]               eof_valid_i,
-    input logic [NUM_HEADS-1:0]               eof_room_i,
 
     // Handshakes of the previous cycle
     output logic                             seen_o,
@@ -32,7 +31,6 @@ module bsu_sched_env
     output logic [NUM_HEADS-1:0][ECHOES-1:0] early_mask_o,
     output logic [NUM_HEADS-1:0]             eof_valid_o,
     output logic [NUM_HEADS-1:0]             eof_ready_o,
-    output logic [NUM_HEADS-1:0]             eof_room_o,
 
     // Scheduler outputs, registered, so they hold the previous cycle's decisions
     output issue_t issue_o,
@@ -97,7 +95,6 @@ module bsu_sched_env
       .eof_valid_i   (eof_valid_i),
       .eof_ready_o   (eof_ready),
       .eof_i         (eof),
-      .eof_room_i    (eof_room_i),
       .issue_o       (issue_o),
       .eof_valid_o   (eof_out_valid_o),
       .eof_o         (eof_out_o)
@@ -118,7 +115,6 @@ module bsu_sched_env
       early_mask_o  <= '0;
       eof_valid_o   <= '0;
       eof_ready_o   <= '0;
-      eof_room_o    <= '0;
     end else begin
       seen_o        <= 1'b1;
       weight_q      <= sched_weight_i;
@@ -130,7 +126,6 @@ module bsu_sched_env
       early_mask_o  <= early_mask_i;
       eof_valid_o   <= eof_valid_i;
       eof_ready_o   <= eof_ready;
-      eof_room_o    <= eof_room_i;
     end
   end
 

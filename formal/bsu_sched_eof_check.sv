@@ -14,8 +14,7 @@ module bsu_sched_eof_check
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i,
-    input logic [NUM_HEADS-1:0]               eof_room_i
+    input logic [NUM_HEADS-1:0]               eof_valid_i
 );
 
   localparam int unsigned HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
@@ -35,7 +34,6 @@ module bsu_sched_eof_check
   echo_mask_t [NUM_HEADS-1:0] early_mask;
   logic       [NUM_HEADS-1:0] eof_valid;
   logic       [NUM_HEADS-1:0] eof_ready;
-  logic       [NUM_HEADS-1:0] eof_room;
   // The checks read only the control fields of the issue word and the token head.
   // verilator lint_off UNUSEDSIGNAL
   issue_t                     issue;
@@ -56,7 +54,6 @@ module bsu_sched_eof_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
-      .eof_room_i     (eof_room_i),
       .seen_o         (seen),
       .final_valid_o  (final_valid),
       .final_ready_o  (final_ready),
@@ -66,7 +63,6 @@ module bsu_sched_eof_check
       .early_mask_o   (early_mask),
       .eof_valid_o    (eof_valid),
       .eof_ready_o    (eof_ready),
-      .eof_room_o     (eof_room),
       .issue_o        (issue),
       .eof_out_valid_o(eof_out_valid),
       .eof_out_o      (eof_out)
@@ -88,7 +84,6 @@ module bsu_sched_eof_check
   phases_t [NUM_HEADS-1:0] final_owed_q;
   phases_t [NUM_HEADS-1:0] early_owed_q;
   logic    [NUM_HEADS-1:0] behind_q;
-  logic    [NUM_HEADS-1:0] roomless_q;
 
   logic    [NUM_HEADS-1:0] final_hit;
   logic    [NUM_HEADS-1:0] early_hit;
@@ -130,7 +125,6 @@ module bsu_sched_eof_check
       final_owed_q  <= '0;
       early_owed_q  <= '0;
       behind_q      <= '0;
-      roomless_q    <= '0;
     end else if (seen) begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         final_carry_q[h] <= final_valid[h] && !final_ready[h];
@@ -143,7 +137,6 @@ module bsu_sched_eof_check
         early_owed_q[h]  <= (waiting[h] && (early_owed[h] != '0)) ?
             early_owed[h] - phases_t'(early_hit[h]) : '0;
         if (token_new[h]) behind_q[h] <= (final_owed[h] != '0) && (early_owed[h] != '0);
-        roomless_q[h] <= waiting[h] && (roomless_q[h] || !eof_room[h]);
       end
     end
   end
@@ -162,14 +155,12 @@ module bsu_sched_eof_check
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (eof_ready[h]) begin
           assert (eof_valid[h]);
-          assert (eof_room[h]);
           assert (final_owed[h] == '0);
           assert (early_owed[h] == '0);
         end
 
-        // Token that waited behind both kinds of job, and one that waited for room
+        // Token that waited behind both kinds of job
         cover (eof_ready[h] && behind_q[h]);
-        cover (eof_ready[h] && roomless_q[h]);
       end
 
       // One token a cycle, of the granted head

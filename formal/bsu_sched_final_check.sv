@@ -14,8 +14,7 @@ module bsu_sched_final_check
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i,
-    input logic [NUM_HEADS-1:0]               eof_room_i
+    input logic [NUM_HEADS-1:0]               eof_valid_i
 );
 
   localparam int unsigned WAIT_BOUND = (NUM_HEADS - 1) * ECHOES;
@@ -48,7 +47,6 @@ module bsu_sched_final_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
-      .eof_room_i     (eof_room_i),
       .seen_o         (seen),
       .final_valid_o  (final_valid),
       .final_ready_o  (final_ready),
@@ -58,7 +56,6 @@ module bsu_sched_final_check
       .early_mask_o   (),
       .eof_valid_o    (),
       .eof_ready_o    (),
-      .eof_room_o     (),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()

@@ -14,8 +14,7 @@ module bsu_sched_idle_check
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i,
-    input logic [NUM_HEADS-1:0]               eof_room_i
+    input logic [NUM_HEADS-1:0]               eof_valid_i
 );
 
   logic                   seen;
@@ -41,7 +40,6 @@ module bsu_sched_idle_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
-      .eof_room_i     (eof_room_i),
       .seen_o         (seen),
       .final_valid_o  (final_valid),
       .final_ready_o  (),
@@ -51,7 +49,6 @@ module bsu_sched_idle_check
       .early_mask_o   (),
       .eof_valid_o    (),
       .eof_ready_o    (),
-      .eof_room_o     (),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()

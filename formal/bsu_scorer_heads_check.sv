@@ -38,10 +38,9 @@ module bsu_scorer_heads_check
     if (!started_q) assume (!rst_ni);
   end
 
-  issue_t               issue;
-  logic                 eof_valid;
-  eof_t                 eof;
-  logic [NUM_HEADS-1:0] eof_room;
+  issue_t issue;
+  logic   eof_valid;
+  eof_t   eof;
 
   // verilator lint_off PINCONNECTEMPTY
   bsu_scheduler #(
@@ -65,7 +64,6 @@ module bsu_scorer_heads_check
       .eof_valid_i   (eof_valid_i),
       .eof_ready_o   (),
       .eof_i         (eof_i),
-      .eof_room_i    (eof_room),
       .issue_o       (issue),
       .eof_valid_o   (eof_valid),
       .eof_o         (eof)
@@ -84,8 +82,7 @@ module bsu_scorer_heads_check
       .bank_i     (bank_i),
       .item_o     (),
       .eof_valid_o(),
-      .eof_o      (),
-      .eof_room_o (eof_room)
+      .eof_o      ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -36,11 +36,10 @@ module bsu_scheduler
     input  summary_t     [NUM_HEADS-1:0][       1:0][LANES-1:0] early_lanes_i,
     input  center_word_t [NUM_HEADS-1:0][ECHOES-1:0]            early_echoes_i,
 
-    // End-of-frame tokens, taken only while the scorer has room for the head's token
+    // End-of-frame tokens
     input  logic [NUM_HEADS-1:0] eof_valid_i,
     output logic [NUM_HEADS-1:0] eof_ready_o,
     input  eof_t [NUM_HEADS-1:0] eof_i,
-    input  logic [NUM_HEADS-1:0] eof_room_i,
 
     output issue_t issue_o,
     output logic   eof_valid_o,
@@ -295,7 +294,7 @@ module bsu_scheduler
   eof_t       eof_d;
 
   always_comb begin
-    eof_open  = eof_valid_i & eof_room_i & ~final_valid_i & ~early_valid_i;
+    eof_open  = eof_valid_i & ~final_valid_i & ~early_valid_i;
     eof_grant = rotate_pick(eof_open, eof_start_q);
     eof_d     = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -391,7 +390,6 @@ module bsu_scheduler
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head_checks
     `BSU_ASSERT(a_final_wait_bound, final_wait_q[h] <= WAIT_W'(FINAL_WAIT_MAX), clk_i, rst_ni)
     `BSU_ASSERT(a_early_wait_bound, early_wait_q[h] <= EARLY_WAIT_W'(EARLY_WAIT_MAX), clk_i, rst_ni)
-    `BSU_ASSERT(a_eof_room, eof_ready_o[h] |-> eof_room_i[h], clk_i, rst_ni)
     `BSU_ASSERT(a_final_has_echo, final_valid_i[h] |-> (final_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_early_has_echo, early_valid_i[h] |-> (early_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_final_hold,

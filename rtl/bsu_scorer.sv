@@ -5,8 +5,8 @@
 // registers, one per head and echo, and the flare F and the margin product F x M are resolved over
 // two stages each with the carry registered halfway, so no stage holds a carry chain longer than
 // 21 bits. F x M then gives the log2 for the confidence, the ghost test and the head's mode. An
-// end-of-frame token parks its statistics in its head's slot and sends only a marker down a side
-// pipe of the same depth, so it leaves behind every item of its head issued before it.
+// end-of-frame token and its statistics run down a side pipe of the same depth, so it leaves
+// behind every item of its head issued before it.
 
 `include "bsu_assert.svh"
 
@@ -33,10 +33,9 @@ module bsu_scorer
 
     input bank_cfg_t [NUM_HEADS-1:0][1:0] bank_i,
 
-    output score_item_t                 item_o,
-    output logic                        eof_valid_o,
-    output eof_t                        eof_o,
-    output logic        [NUM_HEADS-1:0] eof_room_o
+    output score_item_t item_o,
+    output logic        eof_valid_o,
+    output eof_t        eof_o
 );
 
   localparam int unsigned LOG_W = 9;
@@ -525,55 +524,42 @@ module bsu_scorer
     end
   end
 
-  // Token slots and marker pipe
-  // The scheduler sends a head's token only while the head's slot is free, counting the token in
-  // its own output register as taken, so one slot per head is enough.
+  // Token pipe
   typedef struct packed {
+    logic [HEAD_W-1:0] head;
     logic              parity;
     logic              had_work;
     cause_e            cause;
     logic [STAT_W-1:0] echoes_in;
     logic [STAT_W-1:0] sat_pixels;
     logic [STAT_W-1:0] drop_abort;
-  } slot_t;
+  } token_t;
 
-  logic  [NUM_HEADS-1:0]             slot_busy_q;
-  slot_t [NUM_HEADS-1:0]             slot_q;
-  logic  [   STAGES-1:0]             marker_valid_q;
-  logic  [   STAGES-1:0][HEAD_W-1:0] marker_head_q;
-  logic  [   HEAD_W-1:0]             eof_head_q;
-  logic  [NUM_HEADS-1:0]             slot_load;
-  logic  [NUM_HEADS-1:0]             slot_free;
+  token_t              token_in;
+  logic   [STAGES-1:0] token_valid_q;
+  token_t [STAGES-1:0] token_q;
+  token_t              eof_token_q;
 
   always_comb begin
-    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      slot_load[h]  = eof_valid_i && (eof_i.head == HEAD_W'(h));
-      slot_free[h]  = eof_valid_o && (eof_head_q == HEAD_W'(h));
-      eof_room_o[h] = !slot_busy_q[h] && !slot_load[h];
-    end
+    token_in            = '0;
+    token_in.head       = eof_i.head;
+    token_in.parity     = eof_i.parity;
+    token_in.had_work   = eof_i.had_work;
+    token_in.cause      = eof_i.cause;
+    token_in.echoes_in  = eof_i.stats.echoes_in;
+    token_in.sat_pixels = eof_i.stats.sat_pixels;
+    token_in.drop_abort = eof_i.stats.drop_abort;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_busy_q    <= '0;
-      slot_q         <= '0;
-      marker_valid_q <= '0;
-      marker_head_q  <= '0;
+      token_valid_q <= '0;
+      token_q       <= '0;
     end else begin
-      marker_valid_q <= {marker_valid_q[STAGES-2:0], eof_valid_i};
-      marker_head_q  <= {marker_head_q[STAGES-2:0], eof_i.head};
-      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        if (slot_load[h]) begin
-          slot_busy_q[h]       <= 1'b1;
-          slot_q[h].parity     <= eof_i.parity;
-          slot_q[h].had_work   <= eof_i.had_work;
-          slot_q[h].cause      <= eof_i.cause;
-          slot_q[h].echoes_in  <= eof_i.stats.echoes_in;
-          slot_q[h].sat_pixels <= eof_i.stats.sat_pixels;
-          slot_q[h].drop_abort <= eof_i.stats.drop_abort;
-        end else if (slot_free[h]) begin
-          slot_busy_q[h] <= 1'b0;
-        end
+      token_valid_q <= {token_valid_q[STAGES-2:0], eof_valid_i};
+      if (eof_valid_i) token_q[0] <= token_in;
+      for (int unsigned s = 1; s < STAGES; s++) begin
+        if (token_valid_q[s-1]) token_q[s] <= token_q[s-1];
       end
     end
   end
@@ -593,8 +579,8 @@ module bsu_scorer
   logic [   STAT_W-1:0]             eof_removed_q;
 
   always_comb begin
-    marker_out_valid = marker_valid_q[STAGES-1];
-    marker_out_head  = marker_head_q[STAGES-1];
+    marker_out_valid = token_valid_q[STAGES-1];
+    marker_out_head  = token_q[STAGES-1].head;
     marker_flagged   = '0;
     marker_removed   = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -616,7 +602,7 @@ module bsu_scorer
       flagged_q     <= '0;
       removed_q     <= '0;
       eof_valid_o   <= 1'b0;
-      eof_head_q    <= '0;
+      eof_token_q   <= '0;
       eof_flagged_q <= '0;
       eof_removed_q <= '0;
     end else begin
@@ -631,29 +617,25 @@ module bsu_scorer
       end
       eof_valid_o <= marker_out_valid;
       if (marker_out_valid) begin
-        eof_head_q    <= marker_out_head;
+        eof_token_q   <= token_q[STAGES-1];
         eof_flagged_q <= marker_flagged;
         eof_removed_q <= marker_removed;
       end
     end
   end
 
-  // Output token, read from its slot while the slot is still held
+  // Output token
   always_comb begin
     eof_o                      = '0;
-    eof_o.head                 = eof_head_q;
+    eof_o.head                 = eof_token_q.head;
+    eof_o.parity               = eof_token_q.parity;
+    eof_o.had_work             = eof_token_q.had_work;
+    eof_o.cause                = eof_token_q.cause;
+    eof_o.stats.echoes_in      = eof_token_q.echoes_in;
+    eof_o.stats.sat_pixels     = eof_token_q.sat_pixels;
+    eof_o.stats.drop_abort     = eof_token_q.drop_abort;
     eof_o.stats.ghosts_flagged = eof_flagged_q;
     eof_o.stats.ghosts_removed = eof_removed_q;
-    for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      if (eof_head_q == HEAD_W'(h)) begin
-        eof_o.parity           = slot_q[h].parity;
-        eof_o.had_work         = slot_q[h].had_work;
-        eof_o.cause            = slot_q[h].cause;
-        eof_o.stats.echoes_in  = slot_q[h].echoes_in;
-        eof_o.stats.sat_pixels = slot_q[h].sat_pixels;
-        eof_o.stats.drop_abort = slot_q[h].drop_abort;
-      end
-    end
   end
 
   // Assertions
@@ -705,7 +687,7 @@ module bsu_scorer
     end else begin
       epoch_pipe_q <= {epoch_pipe_q[STAGES-2:0], issue_epoch};
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        if (slot_load[h]) epoch_in_q[h] <= !epoch_in_q[h];
+        if (eof_valid_i && eof_i.head == HEAD_W'(h)) epoch_in_q[h] <= !epoch_in_q[h];
         if (marker_out_valid && marker_out_head == HEAD_W'(h)) epoch_out_q[h] <= !epoch_out_q[h];
         for (int unsigned e = 0; e < ECHOES; e++) begin
           if (stage_valid_q[ST_SUM] && sum_head == HEAD_W'(h) && sum_echo == ECHO_IDX_W'(e)) begin
@@ -739,12 +721,6 @@ module bsu_scorer
 
   if (ECHOES < MAX_ECHOES) begin : g_echo_range
     `BSU_ASSERT(a_issue_echo_range, issue_i.valid |-> (issue_i.echo_index < ECHO_IDX_W'(ECHOES)),
-                clk_i, rst_ni)
-  end
-
-  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_slot_checks
-    `BSU_ASSERT(a_slot_free, slot_load[h] |-> !slot_busy_q[h], clk_i, rst_ni)
-    `BSU_ASSERT(a_slot_held, (marker_out_valid && marker_out_head == HEAD_W'(h)) |-> slot_busy_q[h],
                 clk_i, rst_ni)
   end
 

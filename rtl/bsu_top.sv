@@ -127,7 +127,6 @@ module bsu_top
   score_item_t                                             score_item;
   logic                                                    score_eof_valid;
   eof_t                                                    score_eof;
-  logic         [NUM_HEADS-1:0]                            score_eof_room;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
     ingress_beat_t              beat;
@@ -314,7 +313,6 @@ module bsu_top
       .eof_valid_i   (former_eof_valid),
       .eof_ready_o   (former_eof_ready),
       .eof_i         (former_eof),
-      .eof_room_i    (score_eof_room),
       .issue_o       (issue),
       .eof_valid_o   (sched_eof_valid),
       .eof_o         (sched_eof)
@@ -333,8 +331,7 @@ module bsu_top
       .bank_i     (bank_cfg),
       .item_o     (score_item),
       .eof_valid_o(score_eof_valid),
-      .eof_o      (score_eof),
-      .eof_room_o (score_eof_room)
+      .eof_o      (score_eof)
   );
 
   bsu_egress #(

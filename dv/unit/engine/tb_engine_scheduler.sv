@@ -40,7 +40,6 @@ module tb_engine_scheduler
   logic         [NUM_HEADS-1:0]                          eof_valid;
   logic         [NUM_HEADS-1:0]                          eof_ready;
   eof_t         [NUM_HEADS-1:0]                          eof;
-  logic         [NUM_HEADS-1:0]                          eof_room;
   issue_t                                                issue;
   logic                                                  eof_valid_out;
   eof_t                                                  eof_out;
@@ -68,7 +67,6 @@ module tb_engine_scheduler
       .eof_valid_i   (eof_valid),
       .eof_ready_o   (eof_ready),
       .eof_i         (eof),
-      .eof_room_i    (eof_room),
       .issue_o       (issue),
       .eof_valid_o   (eof_valid_out),
       .eof_o         (eof_out)
@@ -186,7 +184,6 @@ module tb_engine_scheduler
   logic         [NUM_HEADS-1:0]                        seen_final_ready;
   logic         [NUM_HEADS-1:0]                        seen_early_ready;
   logic         [NUM_HEADS-1:0]                        seen_eof_ready;
-  logic         [NUM_HEADS-1:0]                        seen_eof_room;
   job_t         [NUM_HEADS-1:0]                        seen_final_job;
   summary_t     [NUM_HEADS-1:0][ LANES-1:0]            seen_final_lanes;
   center_word_t [NUM_HEADS-1:0][ECHOES-1:0]            seen_final_echoes;
@@ -371,7 +368,6 @@ module tb_engine_scheduler
       if (!seen_eof_valid[k] || seen_final_valid[k] || seen_early_valid[k]) begin
         fail($sformatf("head %0d: token taken beside a job", k));
       end
-      if (!seen_eof_room[k]) fail($sformatf("head %0d: token taken without room", k));
       if (eof_valid_out && eof_out != seen_eof[k]) fail($sformatf("head %0d: token payload", k));
       if (issue.valid && issue.head == HEAD_W'(k))
         fail($sformatf("head %0d: token beside its issue", k));
@@ -381,9 +377,6 @@ module tb_engine_scheduler
   // Handshakes of the previous cycle move the former models on
   task automatic advance(input int cycle);
     logic all_idle;
-    // The scorer's slots come free at random.
-    for (int unsigned h = 0; h < NUM_HEADS; h++) eof_room[h] = chance(70);
-
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       if (seen_final_ready[h]) final_valid[h] = 1'b0;
       if (seen_early_ready[h]) early_valid[h] = 1'b0;
@@ -458,7 +451,6 @@ module tb_engine_scheduler
     early_lanes  = '0;
     early_echoes = '0;
     eof          = '0;
-    eof_room     = '1;
     final_owner  = -1;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       weight[h]          = WEIGHTS[4*h+:4];
@@ -482,7 +474,6 @@ module tb_engine_scheduler
     seen_final_ready = '0;
     seen_early_ready = '0;
     seen_eof_ready   = '0;
-    seen_eof_room    = '0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -501,7 +492,6 @@ module tb_engine_scheduler
       seen_final_ready  = final_ready;
       seen_early_ready  = early_ready;
       seen_eof_ready    = eof_ready;
-      seen_eof_room     = eof_room;
       seen_final_job    = final_job;
       seen_final_lanes  = final_lanes;
       seen_final_echoes = final_echoes;

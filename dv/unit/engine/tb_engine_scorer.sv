@@ -63,8 +63,6 @@ module tb_engine_scorer
   score_item_t                      item;
   logic                             eof_valid_out;
   eof_t                             eof_out;
-  logic        [    NUM_HEADS-1:0] eof_room;
-  logic        [    NUM_HEADS-1:0] room_seen;
 
   always #5ns clk = ~clk;
 
@@ -81,8 +79,7 @@ module tb_engine_scorer
       .bank_i     (bank),
       .item_o     (item),
       .eof_valid_o(eof_valid_out),
-      .eof_o      (eof_out),
-      .eof_room_o (eof_room)
+      .eof_o      (eof_out)
   );
 
   // Random numbers, the same sequence in every simulator
@@ -564,7 +561,6 @@ module tb_engine_scorer
   int unsigned lock_head;
   logic        locked;
   int unsigned idle_percent;
-  int unsigned room_wait    [NUM_HEADS];
 
   task automatic start_frames();
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
@@ -573,13 +569,19 @@ module tb_engine_scorer
         head_state[h] = HEAD_DONE;
         continue;
       end
-      // A bank is reloaded only after the token of its previous frame has left the scorer.
-      if (head_tokens_out[h] < head_frame[h] - 1) continue;
-      head_parity[h]          = head_frame[h][0];
-      head_scene[h]           = scene_e'(rnd(SCENE_COUNT));
-      bank[h][head_parity[h]] = make_bank(head_scene[h]);
-      head_centers_left[h]    = 2 + rnd(10);
-      head_state[h]           = HEAD_RUN;
+      // Some frames have no center and load no bank, so their tokens can follow each other in
+      // consecutive cycles. A bank is reloaded only after the token of its previous frame has left
+      // the scorer.
+      head_parity[h] = head_frame[h][0];
+      if (chance(25)) begin
+        head_centers_left[h] = 0;
+      end else begin
+        if (head_tokens_out[h] < head_frame[h] - 1) continue;
+        head_scene[h]           = scene_e'(rnd(SCENE_COUNT));
+        bank[h][head_parity[h]] = make_bank(head_scene[h]);
+        head_centers_left[h]    = 2 + rnd(10);
+      end
+      head_state[h] = HEAD_RUN;
     end
   endtask
 
@@ -636,16 +638,10 @@ module tb_engine_scorer
       end
     end
 
-    // At most one token a cycle, never for the head issued in the same cycle, and only for a head
-    // that had room in the cycle before, as the scheduler's output register sees it
+    // At most one token a cycle, never for the head issued in the same cycle
     candidates.delete();
     for (int unsigned k = 0; k < NUM_HEADS; k++) begin
-      if (head_state[k] == HEAD_TOKEN && int'(k) != issued_head && room_seen[k]) begin
-        candidates.push_back(k);
-      end
-      // A slot comes free once the head's previous token has left.
-      room_wait[k] = (head_state[k] == HEAD_TOKEN && !room_seen[k]) ? room_wait[k] + 1 : 0;
-      if (room_wait[k] == dut.STAGES + 3) fail($sformatf("head %0d: token slot stays busy", k));
+      if (head_state[k] == HEAD_TOKEN && int'(k) != issued_head) candidates.push_back(k);
     end
     if (candidates.size() != 0 && chance(70)) begin
       h                               = candidates[rnd(candidates.size())];
@@ -690,12 +686,10 @@ module tb_engine_scorer
     bank      = '0;
     locked    = 1'b0;
     lock_head = 0;
-    room_seen = '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       head_state[h]      = HEAD_START;
       head_frame[h]      = 0;
       head_tokens_out[h] = 0;
-      room_wait[h]       = 0;
       head_row[h]        = rnd(1024);
       head_col[h]        = rnd(1024);
       model_flagged[h]   = 0;
@@ -712,8 +706,6 @@ module tb_engine_scorer
       @(negedge clk);
       check_outputs();
       drive();
-      #1ps;
-      room_seen = eof_room;
       cycle++;
     end
     repeat (dut.STAGES + 4) begin
