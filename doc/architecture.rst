@@ -111,9 +111,23 @@ one cycle per echo.
 **Scheduler** issues one phase of one echo per cycle. Finals have strict
 priority and go round-robin over heads, so a final waits at most
 ``(NUM_HEADS - 1) x ECHOES`` cycles. Early phases fill the other cycles,
-weighted round-robin by ``SCHED_WEIGHT`` in units of one center. A head's
-final always goes before its own early work, because the early work belongs to
-the next center and would overwrite the partial sums.
+weighted round-robin by ``SCHED_WEIGHT``. A head's final always goes before its
+own early work, because the early work belongs to the next center and would
+overwrite the partial sums.
+
+We count a turn in early cycles, ``SCHED_WEIGHT x 2 x ECHOES`` of them, rather
+than in centers, so a head with one echo per center gets three times the
+centers of a head with three in the same turn. Every head keeps its own early
+progress, so a turn may end inside a center and the center resumes at the
+head's next turn.
+
+Weights alone would let one head starve another. A head of weight 15 with
+three-echo centers keeps the engine for 90 early cycles, which is 22 pixel
+intervals of a head at P = 4, while that head's pixel FIFO holds 8. The
+scheduler therefore reads every head's FIFO level from its classifier. Once a
+FIFO holds 4 entries, every other head's turn is cut to 2 early cycles, and
+the rotation reaches the filling head within ``(NUM_HEADS - 1) x 2`` early
+cycles. A cut only shortens turns, so the weighted wait bound still holds.
 
 **Scorer** is a pipeline: range gate and range difference; c x I with the
 distance, w index and w lookup alongside; the product with w; the add tree of

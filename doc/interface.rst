@@ -446,13 +446,18 @@ never changes a result, because the sum is exact.
 * Final work has strict priority over early work and is served round-robin over
   heads. A head's final job waits at most ``(NUM_HEADS - 1) x ECHOES`` cycles
   before its first echo issues, and its echoes then issue back to back.
-* Early work takes the remaining cycles, weighted round-robin over heads by
-  ``SCHED_WEIGHT`` in units of one center. While a head has early work pending,
-  the other heads together issue at most
-  ``sum over other heads of SCHED_WEIGHT x 2 x ECHOES`` early cycles, plus final
-  cycles, before it issues. With the largest weight this is at most
-  ``(NUM_HEADS - 1) x 30 x ECHOES`` early cycles for any weights software writes,
-  also while they change, and the scheduler asserts that bound.
+* Early work takes the remaining cycles, weighted round-robin over heads. A
+  head's turn lasts ``SCHED_WEIGHT x 2 x ECHOES`` early cycles, or less when
+  its early work runs out. While a head has early work pending, the other heads
+  together issue at most ``sum over other heads of SCHED_WEIGHT x 2 x ECHOES``
+  early cycles, plus final cycles, before it issues. With the largest weight
+  this is at most ``(NUM_HEADS - 1) x 30 x ECHOES`` early cycles for any weights
+  software writes, also while they change, and the scheduler asserts that bound.
+* A head's pixel FIFO counts as filling from the cycle after it holds 4 or more
+  entries. While it is, every other head's turn ends after at most 2 early
+  cycles, so the head issues its early work after at most
+  ``(NUM_HEADS - 1) x 2`` early cycles of other heads, plus final cycles. This
+  bound is asserted as well.
 * The engine never idles while any work is pending.
 
 Head timing model and sustainable rates
@@ -464,11 +469,12 @@ length, including none. The block keeps up without overflow when every head has
 ``P >= 2 x NUM_HEADS``, a frame narrower than the one before it keeps the rule
 for narrower frames below, and the heads together need at most 90 % of the engine's
 cycles, where a head with n valid echoes per pixel needs ``n x PHASES`` cycles
-per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). The reference rate, 512 x 128
-pixels at 25 frames per second, gives ``P = 58.6`` cycles; four such heads with
-three echoes need 59 M of the 96 M cycles per second. Bursts of up to 8 pixels
-faster than this are absorbed by the pixel FIFO, or 7 right after an abort
-whose marker takes a place of its own.
+per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). Like P, n is the head's
+average. The reference rate, 512 x 128 pixels at 25 frames per second, gives
+``P = 58.6`` cycles; four such heads with three echoes need 59 M of the 96 M
+cycles per second. Bursts of up to 8 pixels faster than this are absorbed by
+the pixel FIFO whatever their echoes, or 7 right after an abort whose marker
+takes a place of its own.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,

@@ -9,28 +9,33 @@ module bsu_sched_early_check
     parameter int unsigned WEIGHT_MAX    = 15,
     parameter bit          WEIGHT_HOLD   = 1'b1
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic [NUM_HEADS-1:0][WEIGHT_W-1:0] sched_weight_i,
-    input logic [NUM_HEADS-1:0]               final_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
-    input logic [NUM_HEADS-1:0]               early_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic [NUM_HEADS-1:0][                  WEIGHT_W-1:0] sched_weight_i,
+    input logic [NUM_HEADS-1:0]                                 final_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] final_mask_i,
+    input logic [NUM_HEADS-1:0]                                 early_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] early_mask_i,
+    input logic [NUM_HEADS-1:0]                                 eof_valid_i,
+    input logic [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0] pixel_level_i
 );
 
   localparam int unsigned BOUND_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
   localparam int unsigned BOUND_W = $clog2(BOUND_MAX + 2);
+  localparam int unsigned LEVEL_W = $clog2(PIXEL_FIFO_DEPTH + 1);
+  localparam int unsigned FILLING_LEVEL = PIXEL_FIFO_DEPTH / 2;
+  localparam int unsigned SHORT_MAX = (NUM_HEADS - 1) * 2;
 
   typedef logic [ECHOES-1:0] echo_mask_t;
 
-  logic                       seen;
-  logic       [NUM_HEADS-1:0] early_valid;
-  logic       [NUM_HEADS-1:0] early_ready;
-  echo_mask_t [NUM_HEADS-1:0] early_mask;
+  logic                                    seen;
+  logic       [NUM_HEADS-1:0]              early_valid;
+  logic       [NUM_HEADS-1:0]              early_ready;
+  echo_mask_t [NUM_HEADS-1:0]              early_mask;
+  logic       [NUM_HEADS-1:0][LEVEL_W-1:0] level;
   // The checks read only the control fields of the issue word.
   // verilator lint_off UNUSEDSIGNAL
-  issue_t                     issue;
+  issue_t                                  issue;
   // verilator lint_on UNUSEDSIGNAL
 
   // verilator lint_off PINCONNECTEMPTY
@@ -50,6 +55,7 @@ module bsu_sched_early_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
+      .pixel_level_i  (pixel_level_i),
       .seen_o         (seen),
       .final_valid_o  (),
       .final_ready_o  (),
@@ -59,6 +65,7 @@ module bsu_sched_early_check
       .early_mask_o   (early_mask),
       .eof_valid_o    (),
       .eof_ready_o    (),
+      .pixel_level_o  (level),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()
@@ -77,11 +84,25 @@ module bsu_sched_early_check
     end
   end
 
+  // Pixel FIFO filling, as the scheduler registers it from the level
+  logic [NUM_HEADS-1:0] filling_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        filling_q[h] <= seen && (level[h] >= LEVEL_W'(FILLING_LEVEL));
+      end
+    end
+  end
+
   // Job progress as seen on the issue port
   logic       [NUM_HEADS-1:0]              carry_q;
   logic       [NUM_HEADS-1:0]              second_q;
   echo_mask_t [NUM_HEADS-1:0]              done_q;
   logic       [NUM_HEADS-1:0][BOUND_W-1:0] wait_q;
+  logic       [NUM_HEADS-1:0][BOUND_W-1:0] short_q;
 
   logic                                    early_issue;
   logic       [NUM_HEADS-1:0]              hit;
@@ -91,6 +112,7 @@ module bsu_sched_early_check
   echo_mask_t [NUM_HEADS-1:0]              done;
   echo_mask_t [NUM_HEADS-1:0]              pick;
   logic       [NUM_HEADS-1:0][BOUND_W-1:0] waited;
+  logic       [NUM_HEADS-1:0][BOUND_W-1:0] short_waited;
   echo_mask_t                              issued_echo;
 
   always_comb begin
@@ -103,15 +125,16 @@ module bsu_sched_early_check
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       echo_mask_t left;
       logic       new_job;
-      new_job   = early_valid[h] && !carry_q[h];
-      second[h] = new_job ? 1'b0 : second_q[h];
-      done[h]   = new_job ? '0 : done_q[h];
-      left      = early_mask[h] & ~done[h];
-      pick[h]   = left & (~left + echo_mask_t'(1));
-      last[h]   = (left & ~pick[h]) == '0;
-      hit[h]    = early_issue && (issue.head == HEAD_W'(h));
-      waited[h] = (early_issue && !hit[h]) ? wait_q[h] + BOUND_W'(1) : wait_q[h];
-      held[h]   = early_valid[h] && !early_ready[h];
+      new_job         = early_valid[h] && !carry_q[h];
+      second[h]       = new_job ? 1'b0 : second_q[h];
+      done[h]         = new_job ? '0 : done_q[h];
+      left            = early_mask[h] & ~done[h];
+      pick[h]         = left & (~left + echo_mask_t'(1));
+      last[h]         = (left & ~pick[h]) == '0;
+      hit[h]          = early_issue && (issue.head == HEAD_W'(h));
+      waited[h]       = (early_issue && !hit[h]) ? wait_q[h] + BOUND_W'(1) : wait_q[h];
+      short_waited[h] = (early_issue && !hit[h]) ? short_q[h] + BOUND_W'(1) : short_q[h];
+      held[h]         = early_valid[h] && !early_ready[h];
     end
   end
 
@@ -121,6 +144,7 @@ module bsu_sched_early_check
       second_q <= '0;
       done_q   <= '0;
       wait_q   <= '0;
+      short_q  <= '0;
     end else if (seen) begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         carry_q[h]  <= held[h];
@@ -128,6 +152,8 @@ module bsu_sched_early_check
         done_q[h]   <= held[h] ? (done[h] | ((hit[h] && second[h]) ? issued_echo : '0)) : '0;
         if (!early_valid[h] || hit[h]) wait_q[h] <= '0;
         else if (wait_q[h] != '1) wait_q[h] <= waited[h];
+        if (!early_valid[h] || hit[h] || !filling_q[h]) short_q[h] <= '0;
+        else if (short_q[h] != '1) short_q[h] <= short_waited[h];
       end
     end
   end
@@ -142,6 +168,9 @@ module bsu_sched_early_check
           assert (32'(waited[h]) <= BOUND_MAX);
         end
 
+        // Turns of the other heads cut short while the head's pixel FIFO is filling
+        if (early_valid[h] && !hit[h] && filling_q[h]) assert (32'(short_waited[h]) <= SHORT_MAX);
+
         // Two phases per valid echo, in order, the last one with the handshake
         if (hit[h]) begin
           assert (early_valid[h]);
@@ -152,48 +181,36 @@ module bsu_sched_early_check
         end
         assert (early_ready[h] == (hit[h] && second[h] && last[h]));
 
-        // Bound reached
+        // Bounds reached
         cover (early_valid[h] && !hit[h] && (waited[h] == bound[h]));
+        cover (early_valid[h] && !hit[h] && filling_q[h] && (32'(short_waited[h]) == SHORT_MAX));
       end
     end
   end
 
   // Turn lemmas for two heads, on the scheduler's own state. While head h waits,
-  // the other head owns the early turn, and h has waited at most the phases
-  // that head issued in this turn: 2 x ECHOES for each center it finished
-  // (weight less credit) and those of the center it is in. Without them PDR
-  // took minutes to find the wait bound.
+  // the other head owns the early turn, and h has waited at most the early
+  // cycles that head issued in this turn, which is its turn length less its
+  // credit. Without them PDR took minutes to find the wait bound.
   if (NUM_HEADS == 2 && WEIGHT_HOLD) begin : g_turn
     localparam int unsigned PHASES = 2 * ECHOES;
     localparam int unsigned TURN_W = BOUND_W + WEIGHT_W + 4;
 
-    logic                                   owner;
-    logic       [ WEIGHT_W-1:0]             credit;
-    logic       [NUM_HEADS-1:0]             in_second;
-    echo_mask_t [NUM_HEADS-1:0]             in_done;
-    logic       [NUM_HEADS-1:0][TURN_W-1:0] turn_done;
+    logic                       owner;
+    logic       [   TURN_W-1:0] credit;
+    logic       [NUM_HEADS-1:0] in_second;
+    echo_mask_t [NUM_HEADS-1:0] in_done;
 
     assign owner     = u_env.u_scheduler.early_owner_q;
-    assign credit    = u_env.u_scheduler.early_credit_q;
+    assign credit    = TURN_W'(u_env.u_scheduler.early_credit_q);
     assign in_second = u_env.u_scheduler.early_second_q;
     assign in_done   = u_env.u_scheduler.early_done_q;
 
     always_comb begin
-      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-        turn_done[h] = TURN_W'(in_second[h]);
-        for (int unsigned e = 0; e < ECHOES; e++) begin
-          turn_done[h] += TURN_W'(in_done[h][e]) * TURN_W'(2);
-        end
-      end
-    end
-
-    always_comb begin
       if (seen) begin
-        // Only the owner is inside a center, and then it has credit left
-        assert (credit <= sched_weight_i[owner]);
+        // Credit left in the owner's turn
+        assert (TURN_W'(credit) <= TURN_W'(sched_weight_i[owner]) * TURN_W'(PHASES));
         for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-          if (turn_done[h] != '0) assert ((owner == 1'(h)) && (credit != '0));
-
           // The scheduler's progress on h's job is what the checker saw
           assert (in_second[h] == (held[h] && (second[h] ^ hit[h])));
           assert (in_done[h] ==
@@ -207,8 +224,8 @@ module bsu_sched_early_check
             if (owner == 1'(h)) begin
               assert (waited[h] == '0);
             end else begin
-              assert (TURN_W'(waited[h]) + TURN_W'(credit) * TURN_W'(PHASES) <=
-                      TURN_W'(sched_weight_i[1-h]) * TURN_W'(PHASES) + turn_done[1-h]);
+              assert (TURN_W'(waited[h]) + TURN_W'(credit) <=
+                      TURN_W'(sched_weight_i[1-h]) * TURN_W'(PHASES));
             end
           end
         end

@@ -8,7 +8,8 @@ module bsu_sched_env
     parameter int unsigned KERNEL_RADIUS = 2,
     parameter int unsigned WEIGHT_MAX    = 15,
     // Clear to let SCHED_WEIGHT change in any cycle
-    parameter bit          WEIGHT_HOLD   = 1'b1
+    parameter bit          WEIGHT_HOLD   = 1'b1,
+    parameter int unsigned LEVEL_W       = $clog2(PIXEL_FIFO_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,17 +21,19 @@ module bsu_sched_env
     input logic [NUM_HEADS-1:0]               early_valid_i,
     input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
     input logic [NUM_HEADS-1:0]               eof_valid_i,
+    input logic [NUM_HEADS-1:0][ LEVEL_W-1:0] pixel_level_i,
 
     // Handshakes of the previous cycle
-    output logic                             seen_o,
-    output logic [NUM_HEADS-1:0]             final_valid_o,
-    output logic [NUM_HEADS-1:0]             final_ready_o,
-    output logic [NUM_HEADS-1:0][ECHOES-1:0] final_mask_o,
-    output logic [NUM_HEADS-1:0]             early_valid_o,
-    output logic [NUM_HEADS-1:0]             early_ready_o,
-    output logic [NUM_HEADS-1:0][ECHOES-1:0] early_mask_o,
-    output logic [NUM_HEADS-1:0]             eof_valid_o,
-    output logic [NUM_HEADS-1:0]             eof_ready_o,
+    output logic                              seen_o,
+    output logic [NUM_HEADS-1:0]              final_valid_o,
+    output logic [NUM_HEADS-1:0]              final_ready_o,
+    output logic [NUM_HEADS-1:0][ ECHOES-1:0] final_mask_o,
+    output logic [NUM_HEADS-1:0]              early_valid_o,
+    output logic [NUM_HEADS-1:0]              early_ready_o,
+    output logic [NUM_HEADS-1:0][ ECHOES-1:0] early_mask_o,
+    output logic [NUM_HEADS-1:0]              eof_valid_o,
+    output logic [NUM_HEADS-1:0]              eof_ready_o,
+    output logic [NUM_HEADS-1:0][LEVEL_W-1:0] pixel_level_o,
 
     // Scheduler outputs, registered, so they hold the previous cycle's decisions
     output issue_t issue_o,
@@ -82,6 +85,7 @@ module bsu_sched_env
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sched_weight_i(sched_weight_i),
+      .pixel_level_i (pixel_level_i),
       .final_valid_i (final_valid_i),
       .final_ready_o (final_ready),
       .final_job_i   (job),
@@ -115,6 +119,7 @@ module bsu_sched_env
       early_mask_o  <= '0;
       eof_valid_o   <= '0;
       eof_ready_o   <= '0;
+      pixel_level_o <= '0;
     end else begin
       seen_o        <= 1'b1;
       weight_q      <= sched_weight_i;
@@ -126,6 +131,7 @@ module bsu_sched_env
       early_mask_o  <= early_mask_i;
       eof_valid_o   <= eof_valid_i;
       eof_ready_o   <= eof_ready;
+      pixel_level_o <= pixel_level_i;
     end
   end
 

@@ -7,14 +7,15 @@ module bsu_sched_eof_check
     parameter int unsigned ECHOES        = 2,
     parameter int unsigned KERNEL_RADIUS = 2
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic [NUM_HEADS-1:0][WEIGHT_W-1:0] sched_weight_i,
-    input logic [NUM_HEADS-1:0]               final_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
-    input logic [NUM_HEADS-1:0]               early_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic [NUM_HEADS-1:0][                  WEIGHT_W-1:0] sched_weight_i,
+    input logic [NUM_HEADS-1:0]                                 final_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] final_mask_i,
+    input logic [NUM_HEADS-1:0]                                 early_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] early_mask_i,
+    input logic [NUM_HEADS-1:0]                                 eof_valid_i,
+    input logic [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0] pixel_level_i
 );
 
   localparam int unsigned HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
@@ -41,6 +42,7 @@ module bsu_sched_eof_check
   eof_t                       eof_out;
   // verilator lint_on UNUSEDSIGNAL
 
+  // verilator lint_off PINCONNECTEMPTY
   bsu_sched_env #(
       .NUM_HEADS    (NUM_HEADS),
       .ECHOES       (ECHOES),
@@ -54,6 +56,7 @@ module bsu_sched_eof_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
+      .pixel_level_i  (pixel_level_i),
       .seen_o         (seen),
       .final_valid_o  (final_valid),
       .final_ready_o  (final_ready),
@@ -63,10 +66,12 @@ module bsu_sched_eof_check
       .early_mask_o   (early_mask),
       .eof_valid_o    (eof_valid),
       .eof_ready_o    (eof_ready),
+      .pixel_level_o  (),
       .issue_o        (issue),
       .eof_out_valid_o(eof_out_valid),
       .eof_out_o      (eof_out)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   function automatic phases_t echo_count(input echo_mask_t mask);
     phases_t count;

@@ -7,14 +7,15 @@ module bsu_sched_idle_check
     parameter int unsigned ECHOES        = 2,
     parameter int unsigned KERNEL_RADIUS = 2
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic [NUM_HEADS-1:0][WEIGHT_W-1:0] sched_weight_i,
-    input logic [NUM_HEADS-1:0]               final_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] final_mask_i,
-    input logic [NUM_HEADS-1:0]               early_valid_i,
-    input logic [NUM_HEADS-1:0][  ECHOES-1:0] early_mask_i,
-    input logic [NUM_HEADS-1:0]               eof_valid_i
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic [NUM_HEADS-1:0][                  WEIGHT_W-1:0] sched_weight_i,
+    input logic [NUM_HEADS-1:0]                                 final_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] final_mask_i,
+    input logic [NUM_HEADS-1:0]                                 early_valid_i,
+    input logic [NUM_HEADS-1:0][                    ECHOES-1:0] early_mask_i,
+    input logic [NUM_HEADS-1:0]                                 eof_valid_i,
+    input logic [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0] pixel_level_i
 );
 
   logic                   seen;
@@ -40,6 +41,7 @@ module bsu_sched_idle_check
       .early_valid_i  (early_valid_i),
       .early_mask_i   (early_mask_i),
       .eof_valid_i    (eof_valid_i),
+      .pixel_level_i  (pixel_level_i),
       .seen_o         (seen),
       .final_valid_o  (final_valid),
       .final_ready_o  (),
@@ -49,6 +51,7 @@ module bsu_sched_idle_check
       .early_mask_o   (),
       .eof_valid_o    (),
       .eof_ready_o    (),
+      .pixel_level_o  (),
       .issue_o        (issue),
       .eof_out_valid_o(),
       .eof_out_o      ()

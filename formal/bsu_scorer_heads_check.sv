@@ -11,17 +11,18 @@ module bsu_scorer_heads_check
     input logic rst_ni,
 
     // Scheduler inputs, all free
-    input logic         [NUM_HEADS-1:0][WEIGHT_W-1:0]            sched_weight_i,
-    input logic         [NUM_HEADS-1:0]                          final_valid_i,
-    input job_t         [NUM_HEADS-1:0]                          final_job_i,
-    input summary_t     [NUM_HEADS-1:0][   LANES-1:0]            final_lanes_i,
-    input center_word_t [NUM_HEADS-1:0][  ECHOES-1:0]            final_echoes_i,
-    input logic         [NUM_HEADS-1:0]                          early_valid_i,
-    input job_t         [NUM_HEADS-1:0]                          early_job_i,
-    input summary_t     [NUM_HEADS-1:0][         1:0][LANES-1:0] early_lanes_i,
-    input center_word_t [NUM_HEADS-1:0][  ECHOES-1:0]            early_echoes_i,
-    input logic         [NUM_HEADS-1:0]                          eof_valid_i,
-    input eof_t         [NUM_HEADS-1:0]                          eof_i,
+    input logic         [NUM_HEADS-1:0][                  WEIGHT_W-1:0]            sched_weight_i,
+    input logic         [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0]            pixel_level_i,
+    input logic         [NUM_HEADS-1:0]                                            final_valid_i,
+    input job_t         [NUM_HEADS-1:0]                                            final_job_i,
+    input summary_t     [NUM_HEADS-1:0][                     LANES-1:0]            final_lanes_i,
+    input center_word_t [NUM_HEADS-1:0][                    ECHOES-1:0]            final_echoes_i,
+    input logic         [NUM_HEADS-1:0]                                            early_valid_i,
+    input job_t         [NUM_HEADS-1:0]                                            early_job_i,
+    input summary_t     [NUM_HEADS-1:0][                           1:0][LANES-1:0] early_lanes_i,
+    input center_word_t [NUM_HEADS-1:0][                    ECHOES-1:0]            early_echoes_i,
+    input logic         [NUM_HEADS-1:0]                                            eof_valid_i,
+    input eof_t         [NUM_HEADS-1:0]                                            eof_i,
 
     input bank_cfg_t [NUM_HEADS-1:0][1:0] bank_i
 );
@@ -51,6 +52,7 @@ module bsu_scorer_heads_check
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sched_weight_i(sched_weight_i),
+      .pixel_level_i (pixel_level_i),
       .final_valid_i (final_valid_i),
       .final_ready_o (),
       .final_job_i   (final_job_i),

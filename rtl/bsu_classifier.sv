@@ -11,21 +11,22 @@ module bsu_classifier
 #(
     parameter int unsigned ECHOES = 3
 ) (
-    input  logic                       clk_i,
+    input  logic                                           clk_i,
     // The assertions sample the reset in their disable condition.
     // verilator lint_off SYNCASYNCNET
-    input  logic                       rst_ni,
+    input  logic                                           rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                       beat_valid_i,
-    input  ingress_beat_t              beat_i,
-    input  logic                       abort_valid_i,
-    input  cause_e                     abort_cause_i,
-    input  class_cfg_t                 cfg_i,
-    output logic                       pixel_room_o,
-    output logic                       pix_valid_o,
-    input  logic                       pix_ready_i,
-    output pixel_hdr_t                 pix_hdr_o,
-    output center_word_t  [ECHOES-1:0] pix_echoes_o
+    input  logic                                           beat_valid_i,
+    input  ingress_beat_t                                  beat_i,
+    input  logic                                           abort_valid_i,
+    input  cause_e                                         abort_cause_i,
+    input  class_cfg_t                                     cfg_i,
+    output logic                                           pixel_room_o,
+    output logic          [$clog2(PIXEL_FIFO_DEPTH+1)-1:0] pixel_level_o,
+    output logic                                           pix_valid_o,
+    input  logic                                           pix_ready_i,
+    output pixel_hdr_t                                     pix_hdr_o,
+    output center_word_t  [                    ECHOES-1:0] pix_echoes_o
 );
 
   localparam int unsigned ENTRY_W = $bits(pixel_hdr_t) + ECHOES * CENTER_W;
@@ -213,10 +214,11 @@ module bsu_classifier
       .count_o(fifo_level)
   );
 
-  assign pix_valid_o  = !fifo_empty;
-  assign pop          = pix_valid_o && pix_ready_i;
-  assign pix_hdr_o    = head_entry.hdr;
-  assign pix_echoes_o = head_entry.echoes;
+  assign pixel_level_o = fifo_level;
+  assign pix_valid_o   = !fifo_empty;
+  assign pop           = pix_valid_o && pix_ready_i;
+  assign pix_hdr_o     = head_entry.hdr;
+  assign pix_echoes_o  = head_entry.echoes;
 
   for (genvar i = 0; i < ECHOES; i++) begin : g_saturated
     assign push_saturated[i] = push_entry.echoes[i].saturated;

@@ -2,8 +2,9 @@
 //
 // We issue one phase of one echo a cycle to the scorer. A final job has strict priority: the heads
 // take turns round-robin, and once a head's final starts its valid echoes go back to back. Early
-// jobs fill the remaining cycles, weighted round-robin in whole centers, and every head keeps its
-// own early progress so that a job preempted by another head's final resumes where it stopped.
+// jobs fill the remaining cycles, weighted round-robin in early cycles, and a turn is cut short
+// while another head's pixel FIFO is filling. Every head keeps its own early progress, so a job
+// whose turn ended or that a final preempted resumes where it stopped.
 
 `include "bsu_assert.svh"
 
@@ -21,6 +22,7 @@ module bsu_scheduler
     // verilator lint_on SYNCASYNCNET
 
     input logic [NUM_HEADS-1:0][WEIGHT_W-1:0] sched_weight_i,
+    input logic [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0] pixel_level_i,
 
     // Final jobs
     input  logic         [NUM_HEADS-1:0]             final_valid_i,
@@ -51,6 +53,13 @@ module bsu_scheduler
   // Early wait bound at the largest weight, so that it holds whatever software writes
   localparam int unsigned WEIGHT_MAX = (1 << WEIGHT_W) - 1;
   localparam int unsigned EARLY_WAIT_MAX = (NUM_HEADS - 1) * WEIGHT_MAX * 2 * ECHOES;
+  localparam int unsigned CREDIT_W = $clog2(WEIGHT_MAX * 2 * ECHOES + 1);
+  localparam int unsigned LEVEL_W = $clog2(PIXEL_FIFO_DEPTH + 1);
+  // A pixel FIFO at half its depth is filling. The other heads' turns then end after the two early
+  // phases of one echo, which serves the head while its FIFO still has room for four pixels.
+  localparam int unsigned FILLING_LEVEL = PIXEL_FIFO_DEPTH / 2;
+  localparam int unsigned SHORT_TURN = 2;
+  localparam int unsigned SHORT_WAIT_MAX = (NUM_HEADS - 1) * SHORT_TURN;
 
   typedef logic [NUM_HEADS-1:0] head_mask_t;
   typedef logic [HEAD_IDX_W-1:0] head_index_t;
@@ -126,7 +135,8 @@ module bsu_scheduler
 
   // Early turn and per-head early progress
   head_index_t                 early_owner_q;
-  logic        [ WEIGHT_W-1:0] early_credit_q;
+  logic        [ CREDIT_W-1:0] early_credit_q;
+  head_mask_t                  filling_q;
   echo_mask_t  [NUM_HEADS-1:0] early_done_q;
   logic        [NUM_HEADS-1:0] early_second_q;
 
@@ -251,15 +261,35 @@ module bsu_scheduler
     end
   end
 
+  // Filling pixel FIFOs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        filling_q[h] <= pixel_level_i[h] >= LEVEL_W'(FILLING_LEVEL);
+      end
+    end
+  end
+
   // Early progress and weighted turn
-  // A weight of 0 is outside the register range. It loads no credit, so the turn moves on after
-  // one phase and the head still makes progress.
-  logic [WEIGHT_W-1:0] early_credit_base;
+  // A turn lasts SCHED_WEIGHT x 2 x ECHOES early cycles. A weight of 0 is outside the register
+  // range. It loads no credit, so the turn moves on after one phase and the head still makes
+  // progress.
+  logic [CREDIT_W-1:0] early_credit_base;
+  logic                early_short;
 
   always_comb begin
     early_credit_base = early_stay ? early_credit_q : '0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
-      if (!early_stay && early_grant[h]) early_credit_base = sched_weight_i[h];
+      if (!early_stay && early_grant[h]) begin
+        early_credit_base = CREDIT_W'(sched_weight_i[h]) * CREDIT_W'(2 * ECHOES);
+      end
+    end
+
+    early_short = (filling_q & ~early_grant) != '0;
+    if (early_short && early_credit_base > CREDIT_W'(SHORT_TURN)) begin
+      early_credit_base = CREDIT_W'(SHORT_TURN);
     end
   end
 
@@ -271,11 +301,8 @@ module bsu_scheduler
       early_second_q <= '0;
     end else if (issue_early) begin
       early_owner_q <= head_index(early_grant);
-      if (early_second && early_last && early_credit_base != '0) begin
-        early_credit_q <= early_credit_base - WEIGHT_W'(1);
-      end else begin
-        early_credit_q <= early_credit_base;
-      end
+      if (early_credit_base != '0) early_credit_q <= early_credit_base - CREDIT_W'(1);
+      else early_credit_q <= '0;
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (early_grant[h]) begin
           early_second_q[h] <= !early_second;
@@ -338,6 +365,7 @@ module bsu_scheduler
 `ifndef BSU_ASSERTIONS_OFF
   localparam int unsigned WAIT_W = $clog2(FINAL_WAIT_MAX + 2);
   localparam int unsigned EARLY_WAIT_W = $clog2(EARLY_WAIT_MAX + 2);
+  localparam int unsigned SHORT_WAIT_W = $clog2(SHORT_WAIT_MAX + 2);
 
   // Cycles each head's final has waited for its first echo
   logic [NUM_HEADS-1:0][      WAIT_W-1:0] final_wait_q;
@@ -345,15 +373,20 @@ module bsu_scheduler
   // Early cycles of other heads since each head's early job last issued
   logic [NUM_HEADS-1:0][EARLY_WAIT_W-1:0] early_wait_q;
 
+  // Early cycles of other heads while each head's pixel FIFO is filling
+  logic [NUM_HEADS-1:0][SHORT_WAIT_W-1:0] short_wait_q;
+
   // Early bound for the weights of this cycle
   logic [NUM_HEADS-1:0][EARLY_WAIT_W-1:0] early_bound;
   logic                                   final_bound_reached;
   logic                                   early_bound_reached;
+  logic                                   short_bound_reached;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       final_wait_q <= '0;
       early_wait_q <= '0;
+      short_wait_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HEADS; h++) begin
         if (!final_valid_i[h] || final_grant[h]) final_wait_q[h] <= '0;
@@ -363,6 +396,12 @@ module bsu_scheduler
         else if (issue_early && early_wait_q[h] != '1) begin
           early_wait_q[h] <= early_wait_q[h] + EARLY_WAIT_W'(1);
         end
+
+        if (!early_valid_i[h] || !filling_q[h] || (issue_early && early_grant[h])) begin
+          short_wait_q[h] <= '0;
+        end else if (issue_early && short_wait_q[h] != '1) begin
+          short_wait_q[h] <= short_wait_q[h] + SHORT_WAIT_W'(1);
+        end
       end
     end
   end
@@ -370,6 +409,7 @@ module bsu_scheduler
   always_comb begin
     final_bound_reached = 1'b0;
     early_bound_reached = 1'b0;
+    short_bound_reached = 1'b0;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       early_bound[h] = '0;
       for (int unsigned g = 0; g < NUM_HEADS; g++) begin
@@ -383,6 +423,10 @@ module bsu_scheduler
       if (early_valid_i[h] && 32'(early_wait_q[h]) + 1 >= 32'(early_bound[h])) begin
         early_bound_reached = 1'b1;
       end
+      if (early_valid_i[h] && filling_q[h] && issue_early && !early_grant[h]
+          && short_wait_q[h] + SHORT_WAIT_W'(1) == SHORT_WAIT_W'(SHORT_WAIT_MAX)) begin
+        short_bound_reached = 1'b1;
+      end
     end
   end
 `endif
@@ -390,6 +434,7 @@ module bsu_scheduler
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head_checks
     `BSU_ASSERT(a_final_wait_bound, final_wait_q[h] <= WAIT_W'(FINAL_WAIT_MAX), clk_i, rst_ni)
     `BSU_ASSERT(a_early_wait_bound, early_wait_q[h] <= EARLY_WAIT_W'(EARLY_WAIT_MAX), clk_i, rst_ni)
+    `BSU_ASSERT(a_short_wait_bound, short_wait_q[h] <= SHORT_WAIT_W'(SHORT_WAIT_MAX), clk_i, rst_ni)
     `BSU_ASSERT(a_final_has_echo, final_valid_i[h] |-> (final_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_early_has_echo, early_valid_i[h] |-> (early_echo_mask[h] != '0), clk_i, rst_ni)
     `BSU_ASSERT(a_final_hold,
@@ -443,6 +488,7 @@ module bsu_scheduler
   // Waits within one cycle of their bounds
   `BSU_COVER(cov_final_wait_bound, final_bound_reached, clk_i, rst_ni)
   `BSU_COVER(cov_early_wait_bound, early_bound_reached, clk_i, rst_ni)
+  `BSU_COVER(cov_short_wait_bound, short_bound_reached, clk_i, rst_ni)
 
   if (KERNEL_RADIUS == 1) begin : g_whole_phase
     `BSU_ASSERT(a_issue_whole, issue_o.valid |-> (issue_o.phase == PHASE_WHOLE), clk_i, rst_ni)

@@ -46,6 +46,7 @@ module bsu_top
   localparam int unsigned SUMMARY_SLOTS = 2 * KERNEL_RADIUS;
   localparam int unsigned CENTER_SLOTS = KERNEL_RADIUS;
   localparam int unsigned LS_WORD_W = SUMMARY_SLOTS * SUMMARY_W + CENTER_SLOTS * ECHOES * CENTER_W;
+  localparam int unsigned LEVEL_W = $clog2(PIXEL_FIFO_DEPTH + 1);
 
   // Build checks
   initial begin
@@ -95,7 +96,8 @@ module bsu_top
   logic         [NUM_HEADS-1:0]                            drop_valid;
   logic         [NUM_HEADS-1:0][ECHO_CNT_W-1:0]            drop_records;
 
-  // Former to scheduler
+  // Pixel FIFO levels and former to scheduler
+  logic         [NUM_HEADS-1:0][   LEVEL_W-1:0]            pixel_level;
   logic         [NUM_HEADS-1:0]                            final_valid;
   logic         [NUM_HEADS-1:0]                            final_ready;
   job_t         [NUM_HEADS-1:0]                            final_job;
@@ -175,6 +177,7 @@ module bsu_top
         .abort_cause_i(abort_cause),
         .cfg_i        (class_cfg[h]),
         .pixel_room_o (pixel_room),
+        .pixel_level_o(pixel_level[h]),
         .pix_valid_o  (pix_valid),
         .pix_ready_i  (pix_ready),
         .pix_hdr_o    (pix_hdr),
@@ -300,6 +303,7 @@ module bsu_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .sched_weight_i(sched_weight),
+      .pixel_level_i (pixel_level),
       .final_valid_i (final_valid),
       .final_ready_o (final_ready),
       .final_job_i   (final_job),

@@ -2,7 +2,7 @@
 
 module tb_engine;
 
-  localparam int unsigned SCHEDULER_RUNS = 11;
+  localparam int unsigned SCHEDULER_RUNS = 13;
   localparam int unsigned SCORER_RUNS = 5;
   localparam int unsigned TIMEOUT_NS = 20_000_000;
 
@@ -148,6 +148,33 @@ module tb_engine;
   ) u_sched_dense_four (
       .done_o  (scheduler_done[10]),
       .errors_o(scheduler_errors[10])
+  );
+
+  // Random pixel FIFO levels cut turns short at the largest weights
+  tb_engine_scheduler #(
+      .NUM_HEADS(4),
+      .ECHOES(3),
+      .KERNEL_RADIUS(2),
+      .SEED(28),
+      .GAP_MAX(0),
+      .WEIGHTS(16'hF73F),
+      .FILLING(1'b1)
+  ) u_sched_filling_four (
+      .done_o  (scheduler_done[11]),
+      .errors_o(scheduler_errors[11])
+  );
+
+  tb_engine_scheduler #(
+      .NUM_HEADS(2),
+      .ECHOES(3),
+      .KERNEL_RADIUS(2),
+      .SEED(29),
+      .GAP_MAX(1),
+      .WEIGHTS(16'h00F1),
+      .FILLING(1'b1)
+  ) u_sched_filling_two (
+      .done_o  (scheduler_done[12]),
+      .errors_o(scheduler_errors[12])
   );
 
   // Scorer builds

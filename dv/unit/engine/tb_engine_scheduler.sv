@@ -15,7 +15,9 @@ module tb_engine_scheduler
     parameter bit                     ALIGNED       = 1'b0,
     // Every step carries a final and an early job with all echoes valid, and the heads run free. Each
     // head's early wait must then reach its own bound exactly.
-    parameter bit                     DENSE         = 1'b0
+    parameter bit                     DENSE         = 1'b0,
+    // Pixel FIFO levels wander at random, so turns are cut short while a FIFO is filling.
+    parameter bit                     FILLING       = 1'b0
 ) (
     output logic done_o,
     output int   errors_o
@@ -23,10 +25,14 @@ module tb_engine_scheduler
 
   localparam int unsigned FINAL_WAIT_MAX = (NUM_HEADS - 1) * ECHOES;
   localparam int unsigned CYCLE_LIMIT = 200000;
+  localparam int unsigned LEVEL_W = $clog2(PIXEL_FIFO_DEPTH + 1);
+  localparam int unsigned FILLING_LEVEL = PIXEL_FIFO_DEPTH / 2;
+  localparam int unsigned SHORT_WAIT_MAX = (NUM_HEADS - 1) * 2;
 
   logic                                                  clk = 1'b0;
   logic                                                  rst_n;
   logic         [NUM_HEADS-1:0][WEIGHT_W-1:0]            weight;
+  logic         [NUM_HEADS-1:0][ LEVEL_W-1:0]            level;
   logic         [NUM_HEADS-1:0]                          final_valid;
   logic         [NUM_HEADS-1:0]                          final_ready;
   job_t         [NUM_HEADS-1:0]                          final_job;
@@ -54,6 +60,7 @@ module tb_engine_scheduler
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .sched_weight_i(weight),
+      .pixel_level_i (level),
       .final_valid_i (final_valid),
       .final_ready_o (final_ready),
       .final_job_i   (final_job),
@@ -184,6 +191,8 @@ module tb_engine_scheduler
   logic         [NUM_HEADS-1:0]                        seen_final_ready;
   logic         [NUM_HEADS-1:0]                        seen_early_ready;
   logic         [NUM_HEADS-1:0]                        seen_eof_ready;
+  logic         [NUM_HEADS-1:0][LEVEL_W-1:0]           seen_level;
+  logic         [NUM_HEADS-1:0]                        filling;
   job_t         [NUM_HEADS-1:0]                        seen_final_job;
   summary_t     [NUM_HEADS-1:0][ LANES-1:0]            seen_final_lanes;
   center_word_t [NUM_HEADS-1:0][ECHOES-1:0]            seen_final_echoes;
@@ -198,6 +207,8 @@ module tb_engine_scheduler
   logic                                                early_second       [NUM_HEADS];
   int                                                  final_owner;
   int unsigned                                         early_others       [NUM_HEADS];
+  int unsigned                                         short_others       [NUM_HEADS];
+  int unsigned                                         max_short_wait = 0;
 
   int unsigned                                         phases_issued = 0;
   int unsigned                                         finals_done = 0;
@@ -329,6 +340,14 @@ module tb_engine_scheduler
         // Early cycles of other heads while a head's early work waits
         for (int unsigned k = 0; k < NUM_HEADS; k++) begin
           if (k == h || !seen_early_valid[k]) continue;
+          if (filling[k]) begin
+            short_others[k]++;
+            if (short_others[k] > max_short_wait) max_short_wait = short_others[k];
+            if (short_others[k] > SHORT_WAIT_MAX) begin
+              fail($sformatf("head %0d: early waited %0d early cycles of others while filling",
+                             k, short_others[k]));
+            end
+          end
           early_others[k]++;
           if (early_others[k] > max_early_wait) max_early_wait = early_others[k];
           if (early_others[k] > early_wait_peak[k]) early_wait_peak[k] = early_others[k];
@@ -344,10 +363,12 @@ module tb_engine_scheduler
           end
         end
         early_others[h] = 0;
+        short_others[h] = 0;
       end
     end
     for (int unsigned k = 0; k < NUM_HEADS; k++) begin
       if (!seen_early_valid[k]) early_others[k] = 0;
+      if (!seen_early_valid[k] || !filling[k]) short_others[k] = 0;
     end
 
     if (seen_final_ready != want_final_ready) begin
@@ -377,6 +398,14 @@ module tb_engine_scheduler
   // Handshakes of the previous cycle move the former models on
   task automatic advance(input int cycle);
     logic all_idle;
+    // A level moves by at most one a cycle, as a FIFO's does.
+    for (int unsigned h = 0; h < NUM_HEADS && FILLING; h++) begin
+      if (chance(50)) begin
+        if (level[h] == '0 || (level[h] < LEVEL_W'(PIXEL_FIFO_DEPTH) && chance(50))) level[h]++;
+        else level[h]--;
+      end
+    end
+
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       if (seen_final_ready[h]) final_valid[h] = 1'b0;
       if (seen_early_ready[h]) early_valid[h] = 1'b0;
@@ -451,6 +480,7 @@ module tb_engine_scheduler
     early_lanes  = '0;
     early_echoes = '0;
     eof          = '0;
+    level        = '0;
     final_owner  = -1;
     for (int unsigned h = 0; h < NUM_HEADS; h++) begin
       weight[h]          = WEIGHTS[4*h+:4];
@@ -466,6 +496,7 @@ module tb_engine_scheduler
       early_issued[h]    = '0;
       early_second[h]    = 1'b0;
       early_others[h]    = 0;
+      short_others[h]    = 0;
       early_wait_peak[h] = 0;
     end
     seen_final_valid = '0;
@@ -474,6 +505,8 @@ module tb_engine_scheduler
     seen_final_ready = '0;
     seen_early_ready = '0;
     seen_eof_ready   = '0;
+    seen_level       = '0;
+    filling          = '0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -492,6 +525,11 @@ module tb_engine_scheduler
       seen_final_ready  = final_ready;
       seen_early_ready  = early_ready;
       seen_eof_ready    = eof_ready;
+      // The scheduler registers the filling test, so it acts a cycle after the level.
+      for (int unsigned h = 0; h < NUM_HEADS; h++) begin
+        filling[h] = seen_level[h] >= LEVEL_W'(FILLING_LEVEL);
+      end
+      seen_level = level;
       seen_final_job    = final_job;
       seen_final_lanes  = final_lanes;
       seen_final_echoes = final_echoes;
@@ -513,6 +551,11 @@ module tb_engine_scheduler
            ));
     end
 
+    if (FILLING && KERNEL_RADIUS == 2 && max_short_wait != SHORT_WAIT_MAX) begin
+      fail($sformatf("filling heads: longest early wait %0d, expected exactly %0d", max_short_wait,
+                     SHORT_WAIT_MAX));
+    end
+
     for (int unsigned h = 0; h < NUM_HEADS && DENSE && KERNEL_RADIUS == 2; h++) begin
       if (early_wait_peak[h] != early_wait_max(h)) begin
         fail($sformatf(
@@ -532,6 +575,9 @@ module tb_engine_scheduler
              earlies_done, tokens_done, phases_issued, busy_cycles);
     $display("  final wait max %0d (bound %0d), early wait max %0d, %0d errors", max_final_wait,
              FINAL_WAIT_MAX, max_early_wait, errors);
+    if (FILLING) begin
+      $display("  early wait max while filling %0d (bound %0d)", max_short_wait, SHORT_WAIT_MAX);
+    end
     for (int unsigned h = 0; h < NUM_HEADS && KERNEL_RADIUS == 2; h++) begin
       $display("  head %0d weight %0d: early wait max %0d (bound %0d)", h, weight[h],
                early_wait_peak[h], early_wait_max(h));
