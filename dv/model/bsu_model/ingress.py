@@ -143,7 +143,9 @@ class HeadIngress:
                 raise SceneError(f"head {self.head}: frame start at {cycle} "
                                  "may find the pixel FIFO full")
             if self.state == IN_FRAME:
-                self._abort(TRUNCATED)
+                # A one-beat frame-start pixel carries the marker in its
+                # own entry
+                self._abort(TRUNCATED, shared=bool(tuser & PIXEL_END))
             self._start_frame()
             # A line end on a frame-start beat is ignored
             self._frame_beat(echo, tuser & ~LINE_END)
@@ -235,7 +237,7 @@ class HeadIngress:
             self.regs.heads[self.head].in_frame = 0
 
     # Frame ends
-    def _abort(self, cause, error_beat=None):
+    def _abort(self, cause, error_beat=None, shared=False):
         """Abort the frame in progress; the partial pixel is lost."""
         lost = sum(echo.valid for echo in self.frame.partial)
         if error_beat is not None:
@@ -244,7 +246,7 @@ class HeadIngress:
         self._count_error(cause)
         self._finish(cause)
         self._enter_discarding()
-        if self.cycle is not None:
+        if self.cycle is not None and not shared:
             self.fifo.marker(self.cycle)
 
     def _overflow(self):

@@ -2,8 +2,9 @@
 
 from functools import partial
 
-from . import (coverage, directed, edges, flush_aborts, matrix, multihead,
-               random_multihead, randomized, rate, review, software)
+from . import (coverage, directed, edges, fifo_rate, flush_aborts, matrix,
+               multihead, random_multihead, randomized, rate, review,
+               software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -86,6 +87,18 @@ SCENES.update({f"rate_row_r_spare_{part + 1}":
                partial(rate.build_rate_row_r, spare=True, part=part,
                        parts=rate.ROW_R_PARTS)
                for part in range(rate.ROW_R_PARTS)})
+SCENES.update({f"wider_{narrow}_{wide}":
+               partial(fifo_rate.build_wider, widths=(narrow, wide))
+               for narrow, wide in fifo_rate.WIDER_PAIRS})
+SCENES["wider_16_40_half"] = partial(fifo_rate.build_wider, widths=(16, 40),
+                                     density=0.5)
+SCENES["cut_frames"] = fifo_rate.build_cut_frames
+SCENES.update({f"flush_cuts_{cuts}":
+               partial(fifo_rate.build_flush_cuts, cuts=cuts)
+               for cuts in fifo_rate.FLUSH_CUTS})
+SCENES["burst_starve"] = fifo_rate.build_burst_starve
+SCENES["burst_starve_equal"] = partial(fifo_rate.build_burst_starve,
+                                       equal=True)
 SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
                                     parts=rate.ROW_R_PARTS)
 
