@@ -26,9 +26,7 @@ CUT_FRAMES = 600
 CUT_INTERVAL = 10
 CUT_COLS = 16
 
-# Frames cut while a flush runs. The flushed frame's centers double the
-# engine load in the first R rows of the frame that follows.
-FLUSH_LOAD = 0.8
+# Frames cut while a flush runs
 FLUSH_COLS = 512
 FLUSH_CUTS = (3, 5, 6, 8)
 
@@ -57,6 +55,17 @@ def cut_echo(rng):
     if rng.random() < 0.5:
         return PLACEHOLDER
     return true_echo(rng.randint(300, 9000), rng.randint(10, 700))
+
+
+def trim_to(grid, limit, rng):
+    """Drop the last echo of random pixels until the grid holds limit."""
+    pixels = [pixel for line in grid for pixel in line if pixel]
+    total = sum(len(pixel) for pixel in pixels)
+    while total > limit:
+        pixel = rng.choice(pixels)
+        if pixel:
+            pixel.pop()
+            total -= 1
 
 
 def build_wider(name, build, seed, widths, density=1.0):
@@ -144,28 +153,31 @@ def build_flush_cuts(name, build, seed, cuts):
     config = scene_config(build.min_rows, min(FLUSH_COLS, build.max_cols),
                           mode=MODE_FLAG)
 
-    # Echoes per pixel that keep the engine at FLUSH_LOAD with the flushed
-    # centers counted twice
+    # One to ECHOES echoes on a share of every row, trimmed to the engine
+    # budget once the flushed centers are counted as well
     most = build.echoes
-    echoes = FLUSH_LOAD * interval / (2 * build.num_heads * build.phases)
+    echoes = ENGINE_LIMIT * interval / (2 * build.num_heads * build.phases)
     share = min(1.0, echoes * 2 / (1 + most))
-    check_load(2 * build.num_heads
-               * engine_load(build, share * (1 + most) / 2, interval))
+    budget = int(echoes * config.rows * config.cols)
+
+    def grid():
+        frame = spaced_frame(build, config, rng, share, most)
+        trim_to(frame, budget, rng)
+        total = sum(len(pixel) for line in frame for pixel in line)
+        check_load(2 * build.num_heads * engine_load(
+            build, total / (config.rows * config.cols), interval))
+        return frame
 
     for head in heads:
         scene.set_interval(head, interval)
         scene.program(head, config)
 
     def steps(head):
-        yield from frame_steps(scene, head,
-                               spaced_frame(build, config, rng, share, most),
-                               lambda row: None)
+        yield from frame_steps(scene, head, grid(), lambda row: None)
         for _ in range(cuts):
             scene.pixel(head, [cut_echo(rng)], PIXEL_END, frame_start=True)
             yield
-        yield from frame_steps(scene, head,
-                               spaced_frame(build, config, rng, share, most),
-                               lambda row: None)
+        yield from frame_steps(scene, head, grid(), lambda row: None)
 
     interleave(scene, [(head, steps(head)) for head in heads])
     return scene.finish()
