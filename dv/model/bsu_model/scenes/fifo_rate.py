@@ -79,8 +79,6 @@ def build_wider(name, build, seed, widths, density=1.0):
     rng = scene.rng
     interval = 2 * build.num_heads
     share = WIDER_LOAD * density * interval / (build.num_heads * build.phases)
-    if share > 1:
-        share = density
     check_load(build.num_heads * engine_load(build, share, interval))
 
     narrow, wide = widths
@@ -233,7 +231,6 @@ def build_burst_starve(name, build, seed, equal=False):
             stream.next_pixel = base + index // BURST_PIXELS * burst_period
         scene.pixel(0, grid[row][col], line_flags(col, cols),
                     frame_start=index == 0)
-    scene.idle(0, 0)
 
     # The other heads: frames of one-beat pixels until head 0 is done,
     # each frame after the first R line times after the one before
