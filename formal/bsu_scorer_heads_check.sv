@@ -11,17 +11,18 @@ module bsu_scorer_heads_check
     input logic rst_ni,
 
     // Scheduler inputs, all free
-    input logic         [NUM_HEADS-1:0][WEIGHT_W-1:0]            sched_weight_i,
-    input logic         [NUM_HEADS-1:0]                          final_valid_i,
-    input job_t         [NUM_HEADS-1:0]                          final_job_i,
-    input summary_t     [NUM_HEADS-1:0][   LANES-1:0]            final_lanes_i,
-    input center_word_t [NUM_HEADS-1:0][  ECHOES-1:0]            final_echoes_i,
-    input logic         [NUM_HEADS-1:0]                          early_valid_i,
-    input job_t         [NUM_HEADS-1:0]                          early_job_i,
-    input summary_t     [NUM_HEADS-1:0][         1:0][LANES-1:0] early_lanes_i,
-    input center_word_t [NUM_HEADS-1:0][  ECHOES-1:0]            early_echoes_i,
-    input logic         [NUM_HEADS-1:0]                          eof_valid_i,
-    input eof_t         [NUM_HEADS-1:0]                          eof_i,
+    input logic         [NUM_HEADS-1:0][                  WEIGHT_W-1:0]            sched_weight_i,
+    input logic         [NUM_HEADS-1:0][$clog2(PIXEL_FIFO_DEPTH+1)-1:0]            pixel_level_i,
+    input logic         [NUM_HEADS-1:0]                                            final_valid_i,
+    input job_t         [NUM_HEADS-1:0]                                            final_job_i,
+    input summary_t     [NUM_HEADS-1:0][                     LANES-1:0]            final_lanes_i,
+    input center_word_t [NUM_HEADS-1:0][                    ECHOES-1:0]            final_echoes_i,
+    input logic         [NUM_HEADS-1:0]                                            early_valid_i,
+    input job_t         [NUM_HEADS-1:0]                                            early_job_i,
+    input summary_t     [NUM_HEADS-1:0][                           1:0][LANES-1:0] early_lanes_i,
+    input center_word_t [NUM_HEADS-1:0][                    ECHOES-1:0]            early_echoes_i,
+    input logic         [NUM_HEADS-1:0]                                            eof_valid_i,
+    input eof_t         [NUM_HEADS-1:0]                                            eof_i,
 
     input bank_cfg_t [NUM_HEADS-1:0][1:0] bank_i
 );
@@ -38,10 +39,9 @@ module bsu_scorer_heads_check
     if (!started_q) assume (!rst_ni);
   end
 
-  issue_t               issue;
-  logic                 eof_valid;
-  eof_t                 eof;
-  logic [NUM_HEADS-1:0] eof_room;
+  issue_t issue;
+  logic   eof_valid;
+  eof_t   eof;
 
   // verilator lint_off PINCONNECTEMPTY
   bsu_scheduler #(
@@ -52,6 +52,7 @@ module bsu_scorer_heads_check
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sched_weight_i(sched_weight_i),
+      .pixel_level_i (pixel_level_i),
       .final_valid_i (final_valid_i),
       .final_ready_o (),
       .final_job_i   (final_job_i),
@@ -65,7 +66,6 @@ module bsu_scorer_heads_check
       .eof_valid_i   (eof_valid_i),
       .eof_ready_o   (),
       .eof_i         (eof_i),
-      .eof_room_i    (eof_room),
       .issue_o       (issue),
       .eof_valid_o   (eof_valid),
       .eof_o         (eof)
@@ -84,8 +84,7 @@ module bsu_scorer_heads_check
       .bank_i     (bank_i),
       .item_o     (),
       .eof_valid_o(),
-      .eof_o      (),
-      .eof_room_o (eof_room)
+      .eof_o      ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
