@@ -2,8 +2,9 @@
 
 from functools import partial
 
-from . import (coverage, directed, edges, flush_aborts, matrix, multihead,
-               random_multihead, randomized, rate, review, software)
+from . import (coverage, cut_runs, directed, edges, flush_aborts, matrix,
+               multihead, random_multihead, randomized, rate, review,
+               software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -78,6 +79,7 @@ SCENES = {
                                    narrow=True),
     "b2b_fastest": flush_aborts.build_b2b_fastest,
     "b2b_fastest_dense": partial(flush_aborts.build_b2b_fastest, dense=True),
+    "cut_run": cut_runs.build_cut_run,
     "event_cycle": flush_aborts.build_event_cycle,
     "ingress_framing": flush_aborts.build_ingress_framing,
 }
