@@ -185,6 +185,7 @@ module bsu_egress
     longint unsigned sent_total_q;
     order_key_t      last_key_q;
     logic            sent_any_q;
+    logic            passed_q;
     logic            pub_here;
     logic            fire_here;
     logic            restart;
@@ -192,8 +193,12 @@ module bsu_egress
     assign pub_here  = pub_valid_o && (pub_eof_o.head == HEAD_W'(h));
     assign fire_here = fire && (out_rec.head == HEAD_W'(h));
 
+    // A frame end at or below the records sent lies before the next record.
+    // Ends are dropped in the cycle in which they are passed, and passed_q
+    // keeps the restart for the next record, so frames that send nothing
+    // leave no entry behind.
     always_comb begin
-      restart = (frame_ends.size() > 0) && (frame_ends[0] <= sent_total_q);
+      restart = passed_q || ((frame_ends.size() > 0) && (frame_ends[0] <= sent_total_q));
     end
 
     always @(posedge clk_i or negedge rst_ni) begin
@@ -203,22 +208,29 @@ module bsu_egress
         sent_total_q     <= 0;
         last_key_q       <= '0;
         sent_any_q       <= 1'b0;
+        passed_q         <= 1'b0;
       end else begin
         if (pub_here) begin
-          frame_ends.push_back(admitted_total_q + longint'(pub_eof_o.stats.admitted));
+          if (frame_ends.size() == 0 ||
+              frame_ends[$] != admitted_total_q + longint'(pub_eof_o.stats.admitted)) begin
+            frame_ends.push_back(admitted_total_q + longint'(pub_eof_o.stats.admitted));
+          end
           admitted_total_q <= admitted_total_q + longint'(pub_eof_o.stats.admitted);
         end
+        while (frame_ends.size() > 0 && frame_ends[0] <= sent_total_q) begin
+          void'(frame_ends.pop_front());
+          passed_q <= !fire_here;
+        end
         if (fire_here) begin
-          while (frame_ends.size() > 0 && frame_ends[0] <= sent_total_q) begin
-            void'(frame_ends.pop_front());
-          end
           last_key_q   <= out_key;
           sent_total_q <= sent_total_q + 1;
           sent_any_q   <= 1'b1;
+          passed_q     <= 1'b0;
         end
       end
     end
 
+    // Ends rise strictly and each lies above the records sent
     `BSU_ASSERT(a_order_ends_bound, frame_ends.size() <= EGRESS_RECORDS + 1, clk_i, rst_ni)
     `BSU_ASSERT(a_raster_order, (fire_here && sent_any_q && !restart) |-> (out_key > last_key_q),
                 clk_i, rst_ni)
