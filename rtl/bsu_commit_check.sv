@@ -82,10 +82,11 @@ module bsu_commit_check
   localparam int unsigned ITABLE15 = 'hBC / 4;
 
   // Frames started at the ingress and not yet seen at the FIFO output, frames
-  // in the former whose token has not left it, and tokens in the engine. Each
-  // is far deeper than the design lets it grow.
+  // in the former whose token has not left it, and tokens in the engine. The
+  // former holds up to ten frames (the flushed one, eight parked aborts and
+  // the frame that streams), so FRAMES leaves room above that.
   localparam int unsigned STARTS = 16;
-  localparam int unsigned FRAMES = 8;
+  localparam int unsigned FRAMES = 16;
   localparam int unsigned TOKENS = 16;
   localparam int unsigned START_W = $clog2(STARTS);
   localparam int unsigned FRAME_W = $clog2(FRAMES);
