@@ -316,10 +316,12 @@ beat ends the long-frame check for that gap.
 
 Every cause increments its counter. Causes 1 to 6 set the head-error interrupt
 status bit. After an abort, a refused frame start, and a long-frame error, the
-head discards beats until its next frame start. The error counters, ``STATUS``
-and the head-error status bit change at the end of the second cycle after the
+head discards beats until its next frame start. The error counters and the
+head-error status bit change at the end of the second cycle after the
 transfer cycle of the error beat, or, for a disable, the second cycle after
-the cycle in which the write that clears ``ENABLE`` acts.
+the cycle in which the write that clears ``ENABLE`` acts. ``STATUS`` changes
+at the same point for every beat, a frame start and the beat that completes a
+frame included.
 
 Aborted frames
 ~~~~~~~~~~~~~~
@@ -560,7 +562,9 @@ Per-head block
 ~~~~~~~~~~~~~~
 
 Live registers act at once. Shadow registers act at the head's next armed frame
-start (see Configuration commit). Statistics are published at each frame end.
+start (see Configuration commit), and a read of one returns the shadow, the
+value last written, not the committed value. Statistics are published at each
+frame end.
 
 .. list-table::
    :header-rows: 1

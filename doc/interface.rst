@@ -290,7 +290,10 @@ after the transfer cycle of the beat, or, for a disable abort, the second cycle
 after the cycle in which the write that clears ``ENABLE`` acts. The error
 counters, ``DISCARDED`` and the head-error status bit change at the end of the
 event cycle, by the full count of that cycle's events (an error beat and the
-partial pixel it throws away are counted together).
+partial pixel it throws away are counted together). ``STATUS`` changes one
+cycle earlier, at the end of the cycle before the event cycle. An accepted
+frame start and the beat that completes a frame change it at the same point,
+the end of the cycle after their transfer.
 
 Every abort places a marker in the pixel FIFO. The marker shares the entry of
 the pixel whose beat caused it when that beat also ends the pixel (a one-beat
@@ -426,7 +429,9 @@ pixel is admitted or dropped as a whole against its head's room:
 
 A drop of any record sets the head's egress-drop interrupt status bit and adds
 to its ``DROP_TOTAL`` counter. Drops of one head never touch another head's
-records or room. A page returns to the free list when its last record has left.
+records or room. A page returns to the free list when the record in its last
+slot has left. When all of a head's records have left a partly filled tail
+page, the head keeps that page with its free slots and writes on into it.
 
 The output is shared by deficit round-robin over heads, with a pixel as the
 packet. A head may start a pixel while its deficit is positive, and each record
@@ -593,7 +598,9 @@ Per-head block
 ~~~~~~~~~~~~~~
 
 Live registers act at once. Shadow registers act at the head's next armed frame
-start (see Configuration commit). Statistics are published at each frame end.
+start (see Configuration commit), and a read of one returns the shadow, the
+value last written, not the committed value. Statistics are published at each
+frame end.
 
 .. list-table::
    :header-rows: 1
