@@ -735,7 +735,12 @@ module tb_former;
         empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
         bank_waits   += int'(u_former.pixel_pending && u_former.pix_hdr_i.frame_start &&
                              u_former.busy_q[!u_former.parity_q]);
-        forced_steps += int'(u_former.u_flush.flush_raise && !u_former.u_flush.flush_paced);
+        // A write asks for its next position's column at once, so a pixel
+        // rarely waits for a sweep that the pacing holds back. We count every
+        // sweep that a pixel or an abort asks for.
+        forced_steps += int'(u_former.u_flush.flush_raise &&
+                             (u_former.waits_on_flush ||
+                              (u_former.pix_write_gnt && !u_former.u_flush.next_swept)));
         dda_steps += int'(u_former.u_flush.flush_raise && u_former.in_frame_q &&
                           u_former.u_flush.dda_ready && !u_former.waits_on_flush);
         parked_aborts += int'(u_former.abort_park);
@@ -796,9 +801,11 @@ module tb_former;
           int wait_time;
           int allowance;
           int popped;
+          int earned;
           pace_checks++;
           old_cols = int'(frame_geom[f].cols);
           new_cols = int'(frame_geom[f+1].cols);
+          earned   = (new_cols > old_cols) ? new_cols : old_cols;
           if (next_start[f] < 0 || next_row_r[f] < 0 || next_row_r[f] >= pop_time.size()) begin
             $error("head %0d frame %0d: the next frame never reached row R", h, f);
             errors++;
@@ -816,7 +823,8 @@ module tb_former;
             end
 
             // Too fast: a sweep column needs the next frame's pixels that pay
-            // for it, or one of them waiting for it.
+            // for it, or one of them waiting for it. A pixel earns the wider of
+            // the two widths.
             popped = 0;
             foreach (last_row_jobs[j]) begin
               int column;
@@ -831,7 +839,7 @@ module tb_former;
                 popped++;
               end
               paid = (column + 1 - int'(HEAD_START)) * new_cols;
-              paid = (paid <= 0) ? 0 : (paid + old_cols - 1) / old_cols;
+              paid = (paid <= 0) ? 0 : (paid + earned - 1) / earned;
               waited = (column % old_cols < new_cols) ?
                   (column / old_cols) * new_cols + column % old_cols :
                   (column / old_cols + 1) * new_cols;
@@ -868,8 +876,8 @@ module tb_former;
       $display("head %0d: rewinds %0d, cycles of a rewind waiting for a flush %0d", h, rewinds,
                rewinds_behind_flush);
       $display("head %0d: aborts without pixels %0d, bank waits %0d", h, empty_aborts, bank_waits);
-      $display("head %0d: flush steps forced by a waiting pixel %0d, paid by the next frame %0d",
-               h, forced_steps, dda_steps);
+      $display("head %0d: flush steps asked for by a pixel %0d, paid by the next frame %0d", h,
+               forced_steps, dda_steps);
       $display("head %0d: aborts parked behind a flush %0d, behind another parked abort %0d", h,
                parked_aborts, second_aborts);
       if (behind_sweep == 0 || rewinds == 0 || rewinds_behind_flush == 0 || empty_aborts == 0 ||
