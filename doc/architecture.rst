@@ -77,17 +77,17 @@ write or the previous column is granted. A pixel at P = 2 needs every slot, and
 a sweep that a waiting pixel forces only goes out a cycle later, which loses
 that cycle's slot. So a pixel write whose next position is not swept yet
 requests that column at once, and a request counts on the room that this
-cycle's pop leaves in the step queue. For the same reason the lone head's step
-queue has eight entries instead of four, so a burst of engine work does not
-stop the reads.
+cycle's pop leaves in the step queue. For the same reason the step queue has
+eight entries with one head and four with more, so a burst of engine work does
+not stop the reads of a lone head.
 
 An abort that meets a flush owns no step. Its marker waits in an eight-entry
 queue and follows the flush's own marker in arrival order, while the next frame
 streams in behind the sweeps. An abort in the cycle after a pixel write takes
 the statistics that are being counted in that cycle, so a cut frame's marker
-and the next frame's start pixel that shares its entry cost two cycles, not
-four. Only an abort right after a frame's last write waits, for the flush
-setup, and then parks.
+and the next frame's start pixel that shares its entry take two cycles between
+them, which a head at P = 2 keeps up with. Only an abort right after a frame's
+last write waits, for the flush setup, and then parks.
 
 Each head has its own former, built from four modules. The former proper owns
 the line-store port and the step queue, and decides in every cycle which pixel,
