@@ -20,7 +20,7 @@ DEFAULT = Build(1, 512, 3, 2)
 FULL_SIZE = ("full_rate", "isolation", "latency_in_phase")
 OTHER_BUILDS = ("two_heads", "latency_slow_head", "multi_rate", "stall_frame",
                 "r1_mixed", "r1_mixed_half", "rate_isolation",
-                "rate_isolation_spare")
+                "rate_isolation_spare", "burst_starve", "burst_starve_equal")
 SMALL_SCENES = [name for name in SCENES
                 if name not in FULL_SIZE + OTHER_BUILDS]
 
