@@ -126,8 +126,8 @@ three-echo centers keeps the engine for 90 early cycles, which is 22 pixel
 intervals of a head at P = 4, while that head's pixel FIFO holds 8. The
 scheduler therefore reads every head's FIFO level from its classifier. Once a
 FIFO holds 4 entries, every other head's turn is cut to 2 early cycles, and
-the rotation reaches the filling head within ``(NUM_HEADS - 1) x 2`` early
-cycles. A cut only shortens turns, so the weighted wait bound still holds.
+the rotation reaches the filling head after a few cycles. A cut only shortens
+turns, so the weighted wait bound still holds.
 
 **Scorer** is a pipeline: range gate and range difference; c x I with the
 distance, w index and w lookup alongside; the product with w; the add tree of
