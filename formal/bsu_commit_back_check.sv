@@ -44,7 +44,12 @@ module bsu_commit_back_check
   localparam int unsigned PARK_DEPTH = 8;
   localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
   localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
-  localparam int unsigned TOKENS = 2;
+  // Tokens taken and not yet done. The scheduler's output register, the
+  // scorer's nine side-pipe stages and its output register hold 11 at most, so
+  // the count gates eof_ready in no state the design reaches.
+  localparam int unsigned TOKENS = 16;
+  localparam int unsigned TOKEN_IDX_W = $clog2(TOKENS);
+  localparam int unsigned TOKEN_COUNT_W = $clog2(TOKENS + 1);
 
   // Reset in the first cycle, free after that. The initial value exists for
   // the proof only, which starts every register from it.
@@ -75,10 +80,10 @@ module bsu_commit_back_check
   logic                  eof_ready;
   eof_t                  eof;
   logic                  eof_done;
-  logic       [TOKENS-1:0] token_parity_q;
-  logic       [TOKENS-1:0] token_work_q;
-  logic       [TOKENS-1:0] token_watched_q;
-  logic       [       1:0] token_count_q;
+  logic [       TOKENS-1:0] token_parity_q;
+  logic [       TOKENS-1:0] token_work_q;
+  logic [       TOKENS-1:0] token_watched_q;
+  logic [TOKEN_COUNT_W-1:0] token_count_q;
   logic                  token_take;
   logic                  token_watched;
 
@@ -200,19 +205,19 @@ module bsu_commit_back_check
         token_parity_q  <= {1'b0, token_parity_q[TOKENS-1:1]};
         token_work_q    <= {1'b0, token_work_q[TOKENS-1:1]};
         token_watched_q <= {1'b0, token_watched_q[TOKENS-1:1]};
-        token_parity_q[1'(token_count_q-1'b1)]  <= eof.parity;
-        token_work_q[1'(token_count_q-1'b1)]    <= eof.had_work;
-        token_watched_q[1'(token_count_q-1'b1)] <= token_watched;
+        token_parity_q[TOKEN_IDX_W'(token_count_q-1'b1)]  <= eof.parity;
+        token_work_q[TOKEN_IDX_W'(token_count_q-1'b1)]    <= eof.had_work;
+        token_watched_q[TOKEN_IDX_W'(token_count_q-1'b1)] <= token_watched;
       end else if (eof_done) begin
         token_parity_q  <= {1'b0, token_parity_q[TOKENS-1:1]};
         token_work_q    <= {1'b0, token_work_q[TOKENS-1:1]};
         token_watched_q <= {1'b0, token_watched_q[TOKENS-1:1]};
         token_count_q   <= token_count_q - 1'b1;
       end else if (token_take) begin
-        token_parity_q[1'(token_count_q)]  <= eof.parity;
-        token_work_q[1'(token_count_q)]    <= eof.had_work;
-        token_watched_q[1'(token_count_q)] <= token_watched;
-        token_count_q                  <= token_count_q + 1'b1;
+        token_parity_q[TOKEN_IDX_W'(token_count_q)]  <= eof.parity;
+        token_work_q[TOKEN_IDX_W'(token_count_q)]    <= eof.had_work;
+        token_watched_q[TOKEN_IDX_W'(token_count_q)] <= token_watched;
+        token_count_q                                <= token_count_q + 1'b1;
       end
     end
   end
@@ -720,6 +725,7 @@ module bsu_commit_back_check
       cover (own_final && final_ready_i);
       cover (own_end);
       cover (own_token_done && work_q);
+      cover ((32'(token_count_q) > 2) && token_watched_q[2] && token_work_q[2]);
       cover (live_q && bank_load);
       cover (finished_q && work_q && bank_load && (bank_load_parity == parity_q));
       cover (u_former.late_alloc && park_mark_q[PARK_IDX_W'(u_former.u_park.head_q + 1'b1)]);
