@@ -1,4 +1,5 @@
-// Histogram accumulator: counts, bank ownership, zero banks and the descriptor of every stream
+// Histogram accumulator: counts, bank ownership, banks handed back clear, and the order and
+// descriptor of every group sent to the scan
 
 module bsu_hist_accum_check
   import bsu_hist_pkg::*;
@@ -22,9 +23,11 @@ module bsu_hist_accum_check
 
   localparam int unsigned ADDR_W = $clog2(BINS);
   localparam int unsigned WORD_W = GROUP * HCOUNT_W;
+  localparam int unsigned DEPTH = GROUP_QUEUE_DEPTH;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam logic [HCOUNT_W-1:0] COUNT_MAX = '1;
 
-  logic                            clear_done;
   logic                            entry_pop;
   logic                            word_valid;
   logic                            word_first;
@@ -38,7 +41,6 @@ module bsu_hist_accum_check
   ) u_accum (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .clear_done_o (clear_done),
       .entry_valid_i(entry_valid_i),
       .entry_i      (entry_i),
       .entry_desc_i (entry_desc_i),
@@ -82,12 +84,14 @@ module bsu_hist_accum_check
   // Hits to the watched word in the open group
   logic                watch_hit;
   logic                seal;
+  logic                discard_seal;
   logic [HCOUNT_W-1:0] open_count_q;
   logic [HCOUNT_W-1:0] sealed_count;
 
   assign watch_hit = entry_pop && entry_i.hit && entry_i.lane == watch_lane_i &&
                      entry_i.bin == watch_bin_i;
   assign seal = entry_pop && entry_i.seal;
+  assign discard_seal = seal && entry_desc_i.discard;
   assign sealed_count = (watch_hit && open_count_q != COUNT_MAX) ? open_count_q + 1'b1 :
                         open_count_q;
 
@@ -101,36 +105,37 @@ module bsu_hist_accum_check
     end
   end
 
-  // Sealed groups in seal order
-  // Two banks hold at most two sealed groups. A third seal overflows the queue,
-  // which the checks below report.
-  logic  [HCOUNT_W-1:0] queue_count_q [2];
-  desc_t                queue_desc_q  [2];
-  logic  [         1:0] queue_level_q;
+  // Sealed groups in seal order, discard groups included
+  // A seal into a full queue is reported by the checks below.
+  logic  [HCOUNT_W-1:0] queue_count_q  [DEPTH];
+  logic                 queue_discard_q[DEPTH];
+  desc_t                queue_desc_q   [DEPTH];
+  logic  [ LEVEL_W-1:0] queue_level_q;
+  logic  [ LEVEL_W-1:0] push_slot;
   logic                 queue_pop;
 
   assign queue_pop = word_valid && word_last;
+  assign push_slot = queue_level_q - LEVEL_W'(queue_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_level_q <= '0;
     end else begin
-      queue_level_q <= queue_level_q + 2'(seal) - 2'(queue_pop);
+      queue_level_q <= queue_level_q + LEVEL_W'(seal) - LEVEL_W'(queue_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      queue_count_q[0] <= queue_count_q[1];
-      queue_desc_q[0]  <= queue_desc_q[1];
-    end
-    if (seal) begin
-      if (queue_level_q - 2'(queue_pop) == 2'd0) begin
-        queue_count_q[0] <= sealed_count;
-        queue_desc_q[0]  <= entry_desc_i;
-      end else begin
-        queue_count_q[1] <= sealed_count;
-        queue_desc_q[1]  <= entry_desc_i;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (queue_pop && i + 1 < DEPTH) begin
+        queue_count_q[i]   <= queue_count_q[i+1];
+        queue_discard_q[i] <= queue_discard_q[i+1];
+        queue_desc_q[i]    <= queue_desc_q[i+1];
+      end
+      if (seal && 32'(push_slot) == i) begin
+        queue_count_q[i]   <= sealed_count;
+        queue_discard_q[i] <= entry_desc_i.discard;
+        queue_desc_q[i]    <= entry_desc_i;
       end
     end
   end
@@ -146,21 +151,40 @@ module bsu_hist_accum_check
     end
   end
 
-  // Watched byte of each bank in the RAM model
+  // Cycles since a discard seal without a pop
+  logic [2:0] since_discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_discard_q <= '0;
+    end else if (discard_seal) begin
+      since_discard_q <= 3'd1;
+    end else if (entry_pop) begin
+      since_discard_q <= '0;
+    end else if (since_discard_q != '0 && since_discard_q != '1) begin
+      since_discard_q <= since_discard_q + 1'b1;
+    end
+  end
+
+  // Watched byte of each bank, as the RAM model and the live bit give it
   // Lanes are picked by comparison, because a variable part select would
   // bring in undefined bits past the word.
   logic [  ADDR_W-1:0]               watch_addr;
   logic [         1:0][  WORD_W-1:0] watch_ram;
+  logic [         1:0]               watch_live;
   logic [         1:0][HCOUNT_W-1:0] held;
+  logic [         1:0][HCOUNT_W-1:0] value;
   logic [         1:0][HCOUNT_W-1:0] read_back;
   logic [HCOUNT_W-1:0]               watch_word;
   logic [HCOUNT_W-1:0]               watch_count2;
   logic [HCOUNT_W-1:0]               watch_sum3;
   logic [         1:0]               freed_q;
 
-  assign watch_addr   = ADDR_W'(watch_bin_i);
-  assign watch_ram[0] = u_accum.g_bank[0].u_ram.g_array.mem[watch_addr];
-  assign watch_ram[1] = u_accum.g_bank[1].u_ram.g_array.mem[watch_addr];
+  assign watch_addr    = ADDR_W'(watch_bin_i);
+  assign watch_ram[0]  = u_accum.g_bank[0].u_ram.g_array.mem[watch_addr];
+  assign watch_ram[1]  = u_accum.g_bank[1].u_ram.g_array.mem[watch_addr];
+  assign watch_live[0] = u_accum.live_q[0][watch_addr];
+  assign watch_live[1] = u_accum.live_q[1][watch_addr];
 
   always_comb begin
     held         = '0;
@@ -179,15 +203,16 @@ module bsu_hist_accum_check
         end
       end
     end
+    for (int unsigned b = 0; b < 2; b++) begin
+      value[b] = watch_live[b] ? held[b] : '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_q <= '0;
     end else begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        freed_q[b] <= u_accum.scan_end && u_accum.scan_bank_q == 1'(b);
-      end
+      freed_q <= u_accum.bank_clear;
     end
   end
 
@@ -200,7 +225,7 @@ module bsu_hist_accum_check
       accumulated[b] = (u_accum.hit_read && u_accum.fill_bank_q == 1'(b)) ||
                        (u_accum.hit1_q && u_accum.bank1_q == 1'(b)) ||
                        (u_accum.hit2_q && u_accum.bank2_q == 1'(b));
-      scanned[b] = (u_accum.reading_q || u_accum.zero_q) && u_accum.scan_bank_q == 1'(b);
+      scanned[b] = (u_accum.reading_q || u_accum.data_q) && u_accum.scan_bank_q == 1'(b);
     end
   end
 
@@ -208,17 +233,23 @@ module bsu_hist_accum_check
   always_comb begin
     if (rst_ni) begin
       a_bank_apart : assert ((accumulated & scanned) == '0);
-      if (freed_q[0]) a_freed_zero_0 : assert (held[0] == '0);
-      if (freed_q[1]) a_freed_zero_1 : assert (held[1] == '0);
-      a_queue_room : assert (!(seal && queue_level_q == 2'd2 && !queue_pop));
-      a_pop_after_clear : assert (!entry_pop || clear_done);
+      if (freed_q[0]) a_freed_zero_0 : assert (value[0] == '0);
+      if (freed_q[1]) a_freed_zero_1 : assert (value[1] == '0);
+      a_queue_room : assert (!(seal && 32'(queue_level_q) == DEPTH && !queue_pop));
+      if (since_discard_q > 3'd3 && entry_valid_i && !entry_i.seal) begin
+        a_discard_hand_back : assert (entry_pop);
+      end
 
       if (word_valid) begin
-        a_stream_of_sealed : assert (queue_level_q != 2'd0);
+        a_stream_of_sealed : assert (queue_level_q != '0);
         a_stream_first : assert (word_first == (stream_bin_q == '0));
-        a_stream_last : assert (word_last == (32'(stream_bin_q) == BINS - 1));
-        if (32'(stream_bin_q) == 32'(watch_bin_i)) begin
-          a_count : assert (watch_word == queue_count_q[0]);
+        if (queue_discard_q[0]) begin
+          a_discard_word : assert (word_first && word_last && word == '0);
+        end else begin
+          a_stream_last : assert (word_last == (32'(stream_bin_q) == BINS - 1));
+          if (32'(stream_bin_q) == 32'(watch_bin_i)) begin
+            a_count : assert (watch_word == queue_count_q[0]);
+          end
         end
         if (CHECK_DESC) a_desc : assert (word_desc == queue_desc_q[0]);
       end else begin
@@ -229,142 +260,186 @@ module bsu_hist_accum_check
 
 
   // Induction helpers
-  // These tie the checker's counts to the banks, the hit pipeline and the
+  // These tie the checker's queue and counts to the banks, the hit pipeline and the
   // stream in every reachable state, so that a short k-induction closes.
-  localparam logic [1:0] BANK_FREE = 2'd0;
-  localparam logic [1:0] BANK_FILL = 2'd1;
-  localparam logic [1:0] BANK_SEALED = 2'd2;
-  localparam logic [1:0] BANK_SCANNING = 2'd3;
+  localparam logic [2:0] BANK_FREE = 3'd0;
+  localparam logic [2:0] BANK_FILL = 3'd1;
+  localparam logic [2:0] BANK_DRAIN = 3'd2;
+  localparam logic [2:0] BANK_SEALED = 3'd3;
+  localparam logic [2:0] BANK_SCANNING = 3'd4;
   localparam logic [ADDR_W-1:0] LAST_BIN = ADDR_W'(BINS - 1);
 
-  function automatic logic [HCOUNT_W-1:0] bump(logic [HCOUNT_W-1:0] value, logic hit);
-    return (hit && value != COUNT_MAX) ? value + 1'b1 : value;
+  function automatic logic [HCOUNT_W-1:0] bump(logic [HCOUNT_W-1:0] count, logic hit);
+    return (hit && count != COUNT_MAX) ? count + 1'b1 : count;
+  endfunction
+
+  function automatic logic filling(logic [2:0] state);
+    return state == BANK_FILL || state == BANK_DRAIN;
+  endfunction
+
+  function automatic logic holding(logic [2:0] state);
+    return state == BANK_SEALED || state == BANK_SCANNING;
   endfunction
 
   logic                     tail;
+  logic                     ending;
   logic                     scan_bank;
   logic                     fill_bank;
-  logic [1:0][         1:0] state;
+  logic [1:0][         2:0] state;
   logic [1:0]               pending1;
   logic [1:0]               pending2;
   logic [1:0][HCOUNT_W-1:0] settled;
-  logic [1:0]               entry_of;
   logic                     streaming;
+  logic [        LEVEL_W:0] kept;
+  logic [    INDEX_W-1:0]   first_kept;
+  logic [    INDEX_W-1:0]   second_kept;
+  logic [1:0][INDEX_W-1:0]  entry_of;
+  logic [             1:0]  read_ptr;
 
   assign tail      = word_valid && word_last;
+  assign ending    = tail && !queue_discard_q[0];
   assign scan_bank = u_accum.scan_bank_q;
   assign fill_bank = u_accum.fill_bank_q;
-  assign streaming = u_accum.reading_q || u_accum.zero_q;
+  assign streaming = u_accum.reading_q || u_accum.data_q;
+  assign read_ptr  = 2'(u_accum.u_queue.read_ptr_q);
+
+  // Kept groups that still hold a bank, in seal order
+  always_comb begin
+    kept        = '0;
+    first_kept  = '0;
+    second_kept = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (32'(queue_level_q) > i && !queue_discard_q[i] && !(i == 0 && ending)) begin
+        if (kept == '0) first_kept = INDEX_W'(i);
+        else if (kept == (LEVEL_W + 1)'(1)) second_kept = INDEX_W'(i);
+        kept = kept + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      state[b] = 2'(u_accum.state_q[b]);
+      state[b] = 3'(u_accum.state_q[b]);
       pending1[b] = u_accum.hit1_q && u_accum.bank1_q == 1'(b) && u_accum.bin1_q == watch_addr &&
                     32'(u_accum.lane1_q) == 32'(watch_lane_i);
       pending2[b] = u_accum.hit2_q && u_accum.bank2_q == 1'(b) && u_accum.bin2_q == watch_addr &&
                     32'(u_accum.lane2_q) == 32'(watch_lane_i);
-      settled[b] = bump(bump(held[b], pending2[b]), pending1[b]);
-      entry_of[b] = (1'(b) == scan_bank) ? tail : !tail;
+      settled[b] = bump(bump(value[b], pending2[b]), pending1[b]);
+      entry_of[b] = (1'(b) == scan_bank) ? first_kept : second_kept;
     end
   end
 
   always_comb begin
     if (rst_ni && HELPERS) begin
-      if (!clear_done) begin
-        h_clear_idle :
-        assert (state[0] == BANK_FREE && state[1] == BANK_FREE &&
-                               queue_level_q == '0 && open_count_q == '0 && !fill_bank &&
-                               !scan_bank && !u_accum.hit1_q && !u_accum.hit2_q &&
-                               !u_accum.hit3_q && !streaming && !word_valid);
-        if (watch_addr < u_accum.clear_addr_q) begin
-          h_clear_zero : assert (held[0] == '0 && held[1] == '0);
-        end
-      end else begin
-        // Bank states for each level of the sealed queue
-        h_level : assert (queue_level_q <= 2'd2);
-        if (!tail && queue_level_q == 2'd0) begin
-          h_states_0 :
-          assert (state[scan_bank] == BANK_FILL && fill_bank == scan_bank &&
-                               state[!scan_bank] == BANK_FREE);
-        end
-        if (!tail && queue_level_q == 2'd1) begin
-          h_states_1 :
-          assert (state[scan_bank][1] && fill_bank != scan_bank && state[!scan_bank] == BANK_FILL);
-        end
-        if (!tail && queue_level_q == 2'd2) begin
-          h_states_2 :
-          assert (state[scan_bank][1] && fill_bank == scan_bank &&
-                               state[!scan_bank] == BANK_SEALED);
-        end
-        if (tail && queue_level_q == 2'd1) begin
-          h_tail_1 :
-          assert (state[scan_bank] == BANK_FILL && fill_bank == scan_bank &&
+      // Queue and bank states
+      h_level : assert (32'(queue_level_q) <= DEPTH && queue_level_q == u_accum.u_queue.count_q);
+      h_write_ptr : assert (u_accum.u_queue.write_ptr_q == 2'(read_ptr + 2'(queue_level_q)));
+      h_kept : assert (kept <= (LEVEL_W + 1)'(2));
+      if (kept == '0) begin
+        h_states_0 :
+        assert (fill_bank == scan_bank && filling(state[scan_bank]) &&
                              state[!scan_bank] == BANK_FREE);
-        end
-        if (tail && queue_level_q == 2'd2) begin
-          h_tail_2 :
-          assert (state[scan_bank] == BANK_SEALED && fill_bank != scan_bank &&
-                             state[!scan_bank] == BANK_FILL);
-        end
-        if (state[fill_bank] != BANK_FILL) h_open_idle : assert (open_count_q == '0);
+      end
+      if (kept == (LEVEL_W + 1)'(1)) begin
+        h_states_1 :
+        assert (fill_bank != scan_bank && holding(state[scan_bank]) &&
+                             filling(state[!scan_bank]));
+      end
+      if (kept == (LEVEL_W + 1)'(2)) begin
+        h_states_2 :
+        assert (fill_bank == scan_bank && holding(state[scan_bank]) &&
+                             state[!scan_bank] == BANK_SEALED);
+      end
+      if (state[fill_bank] != BANK_FILL) h_open_idle : assert (open_count_q == '0);
+      h_drain_fill : assert (state[!fill_bank] != BANK_DRAIN);
 
-        // Stream pipeline
-        h_scanning :
-        assert ((state[scan_bank] == BANK_SCANNING) == streaming &&
-                             state[!scan_bank] != BANK_SCANNING);
-        if (tail) h_tail_idle : assert (!streaming);
-        if (u_accum.reading_q && !u_accum.zero_q) begin
-          h_read_first : assert (u_accum.read_addr_q == '0 && !word_valid);
+      // A discard group's bank, from its seal until the next pop
+      if (state[fill_bank] == BANK_DRAIN) begin
+        h_drain_recent : assert (since_discard_q != '0 && since_discard_q <= 3'd3);
+        if (since_discard_q >= 3'd2) begin
+          h_drain_read : assert (!(u_accum.hit1_q && u_accum.bank1_q == fill_bank));
         end
-        if (u_accum.reading_q && u_accum.zero_q) begin
-          h_read_ahead : assert (u_accum.read_addr_q == u_accum.zero_addr_q + 1'b1);
+        if (since_discard_q == 3'd3) begin
+          h_drain_write : assert (!(u_accum.hit2_q && u_accum.bank2_q == fill_bank));
         end
-        if (u_accum.zero_q && !u_accum.reading_q) begin
-          h_zero_last : assert (u_accum.zero_addr_q == LAST_BIN);
+      end
+      if (since_discard_q != '0) begin
+        h_since_open : assert (open_count_q == '0 && filling(state[fill_bank]));
+        if (since_discard_q >= 3'd4) h_since_fill : assert (state[fill_bank] == BANK_FILL);
+        if (state[fill_bank] == BANK_FILL) begin
+          h_since_idle :
+          assert (!(u_accum.hit1_q && u_accum.bank1_q == fill_bank) &&
+                                !(u_accum.hit2_q && u_accum.bank2_q == fill_bank) &&
+                                !(u_accum.hit3_q && u_accum.bank3_q == fill_bank));
         end
-        if (u_accum.zero_q) begin
-          h_zero_out : assert (word_valid == (u_accum.zero_addr_q != '0));
-          if (word_valid) begin
-            h_zero_behind : assert ((ADDR_W + 1)'(u_accum.zero_addr_q) == stream_bin_q + 1'b1);
-          end
-        end
-        if (word_valid && !u_accum.zero_q) h_out_last : assert (tail);
+      end
 
-        // Hit pipeline
-        if (u_accum.hit1_q) begin
-          h_hit1_bank :
-          assert (state[u_accum.bank1_q] == BANK_FILL || state[u_accum.bank1_q] == BANK_SEALED);
+      // Stream pipeline
+      h_scanning :
+      assert ((state[scan_bank] == BANK_SCANNING) == streaming &&
+                           state[!scan_bank] != BANK_SCANNING);
+      if (streaming) h_stream_head : assert (queue_level_q != '0 && !queue_discard_q[0]);
+      if (tail || (queue_level_q != '0 && queue_discard_q[0])) h_head_idle : assert (!streaming);
+      if (u_accum.reading_q && !u_accum.data_q) begin
+        h_read_first : assert (u_accum.read_addr_q == '0 && !word_valid);
+      end
+      if (u_accum.reading_q && u_accum.data_q) begin
+        h_read_ahead : assert (u_accum.read_addr_q == u_accum.data_addr_q + 1'b1);
+      end
+      if (u_accum.data_q && !u_accum.reading_q) begin
+        h_data_last : assert (u_accum.data_addr_q == LAST_BIN);
+      end
+      if (u_accum.data_q) begin
+        h_data_out : assert (word_valid == (u_accum.data_addr_q != '0));
+        if (word_valid) begin
+          h_data_behind : assert ((ADDR_W + 1)'(u_accum.data_addr_q) == stream_bin_q + 1'b1);
         end
-        if (u_accum.hit2_q) begin
-          h_hit2_bank :
-          assert (state[u_accum.bank2_q] == BANK_FILL || state[u_accum.bank2_q] == BANK_SEALED);
-        end
-        if (u_accum.hit2_q && u_accum.bin2_q == watch_addr) begin
-          h_count2 : assert (watch_count2 == held[u_accum.bank2_q]);
-        end
-        if (u_accum.hit3_q && u_accum.bin3_q == watch_addr) begin
-          h_sum3 : assert (watch_sum3 == held[u_accum.bank3_q]);
-        end
-        if (u_accum.hit1_q && u_accum.bin1_q == watch_addr &&
-            !(u_accum.hit2_q && u_accum.bank2_q == u_accum.bank1_q &&
-              u_accum.bin2_q == u_accum.bin1_q) &&
-            !(u_accum.hit3_q && u_accum.bank3_q == u_accum.bank1_q &&
-              u_accum.bin3_q == u_accum.bin1_q)) begin
-          h_read1 : assert (read_back[u_accum.bank1_q] == held[u_accum.bank1_q]);
-        end
+      end
+      if (word_valid && !u_accum.data_q) h_out_last : assert (tail);
 
-        if (u_accum.reading_q && u_accum.read_addr_q <= watch_addr) begin
-          h_unread : assert (held[scan_bank] == queue_count_q[0]);
-        end
-        if (u_accum.zero_q && u_accum.zero_addr_q == watch_addr) begin
-          h_read_out : assert (read_back[scan_bank] == queue_count_q[0]);
-        end
-        if (u_accum.zero_q && u_accum.zero_addr_q > watch_addr) begin
-          h_zeroed : assert (held[scan_bank] == '0);
-        end
-        if (CHECK_DESC && ((u_accum.zero_q && u_accum.zero_addr_q != '0) || word_valid)) begin
-          h_out_desc : assert (u_accum.out_desc_q == queue_desc_q[0]);
-        end
+      // Hit pipeline
+      if (u_accum.hit1_q) begin
+        h_hit1_bank :
+        assert (state[u_accum.bank1_q] == BANK_FILL || state[u_accum.bank1_q] == BANK_DRAIN ||
+                state[u_accum.bank1_q] == BANK_SEALED);
+      end
+      if (u_accum.hit2_q) begin
+        h_hit2_bank :
+        assert (state[u_accum.bank2_q] == BANK_FILL || state[u_accum.bank2_q] == BANK_DRAIN ||
+                state[u_accum.bank2_q] == BANK_SEALED);
+      end
+      if (u_accum.hit2_q && u_accum.bin2_q == watch_addr) begin
+        h_count2 : assert (watch_count2 == value[u_accum.bank2_q]);
+      end
+      if (u_accum.hit3_q && u_accum.bin3_q == watch_addr) begin
+        h_sum3 : assert (watch_sum3 == value[u_accum.bank3_q]);
+      end
+      if (u_accum.hit1_q && u_accum.bin1_q == watch_addr &&
+          !(u_accum.hit2_q && u_accum.bank2_q == u_accum.bank1_q &&
+            u_accum.bin2_q == u_accum.bin1_q) &&
+          !(u_accum.hit3_q && u_accum.bank3_q == u_accum.bank1_q &&
+            u_accum.bin3_q == u_accum.bin1_q)) begin
+        h_read1 :
+        assert ((u_accum.live1_q ? read_back[u_accum.bank1_q] : '0) == value[u_accum.bank1_q]);
+      end
+
+      if (u_accum.data_q && u_accum.data_addr_q == watch_addr) begin
+        h_read_out :
+        assert ((u_accum.data_live_q ? read_back[scan_bank] : '0) == queue_count_q[0]);
+      end
+    end
+  end
+
+  // Descriptors in the accumulator's queue
+  for (genvar i = 0; i < DEPTH; i++) begin : g_queue_check
+    desc_t slot;
+
+    assign slot = desc_t'(u_accum.u_queue.slots_q[2'(read_ptr+2'(i))]);
+
+    always_comb begin
+      if (rst_ni && HELPERS && 32'(queue_level_q) > i) begin
+        h_queue_discard : assert (slot.discard == queue_discard_q[i]);
+        if (CHECK_DESC) h_queue_desc : assert (slot == queue_desc_q[i]);
       end
     end
   end
@@ -372,35 +447,43 @@ module bsu_hist_accum_check
   // Watched byte of every bank
   for (genvar b = 0; b < 2; b++) begin : g_bank_check
     always_comb begin
-      if (rst_ni && clear_done && HELPERS) begin
-        if (state[b] == BANK_FREE) h_free_zero : assert (held[b] == '0);
+      if (rst_ni && HELPERS) begin
+        if (state[b] == BANK_FREE) h_free_clear : assert (u_accum.live_q[b] == '0);
         if (state[b] == BANK_FILL) h_fill_count : assert (settled[b] == open_count_q);
         if (state[b] == BANK_SEALED) begin
           h_sealed_count : assert (settled[b] == queue_count_q[entry_of[b]]);
         end
-        if (CHECK_DESC && (state[b] == BANK_SEALED || state[b] == BANK_SCANNING)) begin
-          h_sealed_desc : assert (u_accum.desc_q[b] == queue_desc_q[entry_of[b]]);
-        end
+        if (state[b] == BANK_SCANNING) h_scanned_count : assert (value[b] == queue_count_q[0]);
       end
     end
   end
 
   // Reachability
   logic forwarded_q;
+  logic refilled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) forwarded_q <= 1'b0;
-    else if (u_accum.hit1_q && u_accum.hit2_q && u_accum.bank1_q == u_accum.bank2_q &&
-             u_accum.bin1_q == u_accum.bin2_q)
-      forwarded_q <= 1'b1;
+    if (!rst_ni) begin
+      forwarded_q <= 1'b0;
+      refilled_q  <= 1'b0;
+    end else begin
+      if (u_accum.hit1_q && u_accum.hit2_q && u_accum.bank1_q == u_accum.bank2_q &&
+          u_accum.bin1_q == u_accum.bin2_q) begin
+        forwarded_q <= 1'b1;
+      end
+      if (discard_seal && sealed_count != '0) refilled_q <= 1'b1;
+    end
   end
 
   always_comb begin
     if (rst_ni) begin
-      cover (word_valid && 32'(stream_bin_q) == 32'(watch_bin_i) && queue_count_q[0] == 8'd3 &&
-             forwarded_q);
-      cover (word_valid && word_first && queue_level_q == 2'd2);
-      cover (freed_q[1] && queue_level_q != 2'd0);
+      cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
+             queue_count_q[0] == 8'd3 && forwarded_q);
+      cover (word_valid && word_first && !queue_discard_q[0] && kept == (LEVEL_W + 1)'(2));
+      cover (freed_q[1] && queue_level_q != '0);
+      cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
+             queue_count_q[0] == 8'd1 && refilled_q);
+      cover (entry_valid_i && entry_i.seal && 32'(queue_level_q) == DEPTH);
     end
   end
 

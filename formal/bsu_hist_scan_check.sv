@@ -54,7 +54,7 @@ module bsu_hist_scan_check
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
-  // Word streams as the accumulator sends them
+  // Word streams as the accumulator sends them, a discard group as one word
   logic [ADDR_W:0] stream_bin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,7 +70,8 @@ module bsu_hist_scan_check
     if (stream_bin_q != '0) assume (word_valid_i);
     if (word_valid_i) begin
       assume (word_first_i == (stream_bin_q == '0));
-      assume (word_last_i == (32'(stream_bin_q) == BINS - 1));
+      assume (word_last_i == ((stream_bin_q == '0 && word_desc_i.discard) ||
+                              32'(stream_bin_q) == BINS - 1));
     end
     if (word_valid_i && word_first_i) assume (scan_ready);
   end
@@ -143,8 +144,9 @@ module bsu_hist_scan_check
 
   always_comb begin
     if (rst_ni) begin
-      cover (item_taken && item.group_last && pixels_q == PIXEL_W'(GROUP - 1));
+      cover (item_taken && item.group_last && pixels_q == PIXEL_W'(GROUP - 1) && !desc_q.discard);
       cover (taken_first && handed_q);
+      cover (item_taken && item.group_last && desc_q.discard && handed_q);
     end
   end
 

@@ -1,8 +1,10 @@
 // The accumulator of one head holds two banks of BINS words, one 8-bit count per lane in
 // each word. Hits go into the fill bank as a three-stage read-modify-write, one a cycle,
-// and a hit to a word still in flight takes the pipeline's copy. A seal hands the bank to
-// the scan, which reads it bin by bin while we write each word back as zero. After reset
-// one sweep clears both banks before the first entry is taken.
+// and a hit to a word still in flight takes the pipeline's copy. A live bit per word in
+// flops makes a word read as zero until its first hit, so a bank is cleared in one cycle:
+// after the scan has read it, or for a discard group as soon as its last hit has landed.
+// Every sealed group, discard groups included, waits in a queue and goes to the scan in
+// seal order, a discard group as one empty word.
 
 `include "bsu_assert.svh"
 
@@ -12,12 +14,11 @@ module bsu_hist_accum
     parameter int unsigned GROUP = 16,
     parameter int unsigned BINS  = 512
 ) (
-    input  logic clk_i,
+    input logic clk_i,
     // The assertions sample the reset in their disable condition.
     // verilator lint_off SYNCASYNCNET
-    input  logic rst_ni,
+    input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
-    output logic clear_done_o,
 
     // Hit FIFO head
     input  logic       entry_valid_i,
@@ -37,14 +38,16 @@ module bsu_hist_accum
   localparam int unsigned ADDR_W = $clog2(BINS);
   localparam int unsigned SEL_W = $clog2(GROUP);
   localparam int unsigned WORD_W = GROUP * HCOUNT_W;
+  localparam int unsigned LEVEL_W = $clog2(GROUP_QUEUE_DEPTH + 1);
   localparam logic [ADDR_W-1:0] LAST_BIN = ADDR_W'(BINS - 1);
   localparam logic [HCOUNT_W-1:0] COUNT_MAX = '1;
 
   typedef logic [GROUP-1:0][HCOUNT_W-1:0] word_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BANK_FREE,
     BANK_FILL,
+    BANK_DRAIN,
     BANK_SEALED,
     BANK_SCANNING
   } bank_state_e;
@@ -56,95 +59,107 @@ module bsu_hist_accum
     if (BINS < 2 || BINS > (1 << BIN_W)) $fatal(1, "BINS must be 2 to %0d", 1 << BIN_W);
   end
 
-  // Clear sweep
-  logic                     clear_done_q;
-  logic                     clear_last;
-  logic        [ADDR_W-1:0] clear_addr_q;
-
   // Bank ownership
-  bank_state_e              state_q        [2];
-  bank_state_e              state_d        [2];
-  logic                     fill_bank_q;
-  logic                     fill_bank_d;
-  logic                     scan_bank_q;
-  desc_t                    desc_q         [2];
+  bank_state_e               state_q        [2];
+  bank_state_e               state_d        [2];
+  logic                      fill_bank_q;
+  logic                      fill_bank_d;
+  logic                      scan_bank_q;
+  logic        [        1:0] landing;
+  logic        [        1:0] bank_clear;
+  logic        [   BINS-1:0] live_q         [2];
+
+  // Sealed groups in seal order
+  logic                      queue_full;
+  logic        [LEVEL_W-1:0] queue_count;
+  logic                      queue_empty;
+  logic                      queue_pop;
+  desc_t                     queue_head;
 
   // Hit pipeline, from pop and read to increment and write
-  logic                     pop;
-  logic                     hit_read;
-  logic                     seal;
-  logic                     hit1_q;
-  logic                     bank1_q;
-  logic        [ SEL_W-1:0] lane1_q;
-  logic        [ADDR_W-1:0] bin1_q;
-  logic                     hit2_q;
-  logic                     bank2_q;
-  logic        [ SEL_W-1:0] lane2_q;
-  logic        [ADDR_W-1:0] bin2_q;
-  word_t                    count2_q;
-  word_t                    count2_d;
-  word_t                    sum2;
-  logic                     hit3_q;
-  logic                     bank3_q;
-  logic        [ADDR_W-1:0] bin3_q;
-  word_t                    sum3_q;
+  logic                      seal_waits;
+  logic                      pop;
+  logic                      hit_read;
+  logic                      seal;
+  logic                      keep_seal;
+  logic                      discard_seal;
+  logic                      hit1_q;
+  logic                      bank1_q;
+  logic        [  SEL_W-1:0] lane1_q;
+  logic        [ ADDR_W-1:0] bin1_q;
+  logic                      live1_q;
+  logic                      hit2_q;
+  logic                      bank2_q;
+  logic        [  SEL_W-1:0] lane2_q;
+  logic        [ ADDR_W-1:0] bin2_q;
+  word_t                     count2_q;
+  word_t                     count2_d;
+  word_t                     sum2;
+  logic                      hit3_q;
+  logic                      bank3_q;
+  logic        [ ADDR_W-1:0] bin3_q;
+  word_t                     sum3_q;
 
   // Stream pipeline, from read to output word
-  logic                     stream_start;
-  logic                     scan_bank_busy;
-  logic                     reading_q;
-  logic        [ADDR_W-1:0] read_addr_q;
-  logic                     zero_q;
-  logic        [ADDR_W-1:0] zero_addr_q;
-  logic                     scan_end;
-  logic                     out_valid_q;
-  logic                     out_first_q;
-  logic                     out_last_q;
-  word_t                    out_word_q;
-  desc_t                    out_desc_q;
+  logic                      head_ready;
+  logic                      stream_start;
+  logic                      discard_start;
+  logic                      scan_bank_busy;
+  logic                      reading_q;
+  logic        [ ADDR_W-1:0] read_addr_q;
+  logic                      data_q;
+  logic        [ ADDR_W-1:0] data_addr_q;
+  logic                      data_live_q;
+  logic                      scan_end;
+  logic                      out_valid_q;
+  logic                      out_first_q;
+  logic                      out_last_q;
+  word_t                     out_word_q;
 
   // RAM ports, one per bank
-  logic                     ram_we         [2];
-  logic        [ADDR_W-1:0] ram_waddr      [2];
-  logic        [WORD_W-1:0] ram_wdata      [2];
-  logic        [ GROUP-1:0] ram_wmask      [2];
-  logic                     ram_re         [2];
-  logic        [ADDR_W-1:0] ram_raddr      [2];
-  logic        [WORD_W-1:0] ram_rdata      [2];
-
-  // Clear sweep after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_done_q <= 1'b0;
-      clear_addr_q <= '0;
-    end else if (!clear_done_q) begin
-      clear_addr_q <= clear_addr_q + ADDR_W'(1);
-      if (clear_last) clear_done_q <= 1'b1;
-    end
-  end
-
-  assign clear_last   = !clear_done_q && (clear_addr_q == LAST_BIN);
-  assign clear_done_o = clear_done_q;
+  logic                      ram_we         [2];
+  logic        [ ADDR_W-1:0] ram_waddr      [2];
+  logic        [ WORD_W-1:0] ram_wdata      [2];
+  logic                      ram_re         [2];
+  logic        [ ADDR_W-1:0] ram_raddr      [2];
+  logic        [ WORD_W-1:0] ram_rdata      [2];
 
   // Pop
-  assign pop          = entry_valid_i && (state_q[fill_bank_q] == BANK_FILL);
+  // A seal needs a place in the queue, a hit only the fill bank.
+  assign seal_waits   = entry_i.seal && queue_full;
+  assign pop          = entry_valid_i && (state_q[fill_bank_q] == BANK_FILL) && !seal_waits;
   assign hit_read     = pop && entry_i.hit;
   assign seal         = pop && entry_i.seal;
+  assign keep_seal    = seal && !entry_desc_i.discard;
+  assign discard_seal = seal && entry_desc_i.discard;
   assign entry_pop_o  = pop;
 
   // Bank states
-  // Fill alternates between the banks, so the scan takes them in the same order.
-  assign fill_bank_d  = seal ? !fill_bank_q : fill_bank_q;
+  // Fill alternates between the banks for kept groups, so the scan takes their banks in the
+  // same order. A discard group leaves the fill bank where it is, to be cleared and filled again.
+  assign fill_bank_d  = keep_seal ? !fill_bank_q : fill_bank_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      landing[b] = (hit1_q && bank1_q == 1'(b)) || (hit2_q && bank2_q == 1'(b));
+      bank_clear[b] = (state_q[b] == BANK_DRAIN && !landing[b]) ||
+                      (scan_end && scan_bank_q == 1'(b));
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       state_d[b] = state_q[b];
       unique case (state_q[b])
         BANK_FREE: begin
-          if ((clear_done_q || clear_last) && fill_bank_d == 1'(b)) state_d[b] = BANK_FILL;
+          if (fill_bank_d == 1'(b)) state_d[b] = BANK_FILL;
         end
         BANK_FILL: begin
-          if (seal) state_d[b] = BANK_SEALED;
+          if (keep_seal) state_d[b] = BANK_SEALED;
+          else if (discard_seal) state_d[b] = BANK_DRAIN;
+        end
+        BANK_DRAIN: begin
+          if (!landing[b]) state_d[b] = BANK_FILL;
         end
         BANK_SEALED: begin
           if (stream_start && scan_bank_q == 1'(b)) state_d[b] = BANK_SCANNING;
@@ -152,13 +167,14 @@ module bsu_hist_accum
         BANK_SCANNING: begin
           if (scan_end) state_d[b] = (fill_bank_d == 1'(b)) ? BANK_FILL : BANK_FREE;
         end
+        default: state_d[b] = BANK_FREE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q[0]  <= BANK_FREE;
+      state_q[0]  <= BANK_FILL;
       state_q[1]  <= BANK_FREE;
       fill_bank_q <= 1'b0;
       scan_bank_q <= 1'b0;
@@ -169,9 +185,40 @@ module bsu_hist_accum
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (seal) desc_q[fill_bank_q] <= entry_desc_i;
+  // Live bits
+  // The clear never meets a hit write of its bank, because a bank is cleared only after
+  // its scan or once its landing hits are written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '{default: '0};
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (bank_clear[b]) begin
+          live_q[b] <= '0;
+        end else if (hit2_q && bank2_q == 1'(b)) begin
+          live_q[b][bin2_q] <= 1'b1;
+        end
+      end
+    end
   end
+
+  // Group queue
+  bsu_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(GROUP_QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (seal),
+      .data_i (entry_desc_i),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
+      .count_o(queue_count)
+  );
+
+  assign queue_pop = out_valid_q && out_last_q;
 
   // Hit pipeline control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,14 +236,16 @@ module bsu_hist_accum
   // Read data with forwarding
   // A word written in this cycle or the last one is not yet in the read data,
   // and a read in the cycle of its write returns X, so we take the newest copy
-  // from the pipeline.
+  // from the pipeline. A word that is not live reads as zero whatever the RAM holds.
   always_comb begin
     if (hit2_q && bank2_q == bank1_q && bin2_q == bin1_q) begin
       count2_d = sum2;
     end else if (hit3_q && bank3_q == bank1_q && bin3_q == bin1_q) begin
       count2_d = sum3_q;
-    end else begin
+    end else if (live1_q) begin
       count2_d = ram_rdata[bank1_q];
+    end else begin
+      count2_d = '0;
     end
   end
 
@@ -211,6 +260,7 @@ module bsu_hist_accum
     bank1_q  <= fill_bank_q;
     lane1_q  <= SEL_W'(entry_i.lane);
     bin1_q   <= ADDR_W'(entry_i.bin);
+    live1_q  <= live_q[fill_bank_q][ADDR_W'(entry_i.bin)];
     bank2_q  <= bank1_q;
     lane2_q  <= lane1_q;
     bin2_q   <= bin1_q;
@@ -225,16 +275,17 @@ module bsu_hist_accum
   // stage holds the start back, and one in its write stage does not. A new stream
   // also waits until the previous one has left the output register.
   assign scan_bank_busy = hit1_q && (bank1_q == scan_bank_q);
-  assign stream_start = (state_q[scan_bank_q] == BANK_SEALED) && scan_ready_i && !scan_bank_busy &&
-                        !reading_q && !zero_q && !out_valid_q;
-  assign scan_end = zero_q && (zero_addr_q == LAST_BIN);
+  assign head_ready = !queue_empty && scan_ready_i && !reading_q && !data_q && !out_valid_q;
+  assign stream_start = head_ready && !queue_head.discard && !scan_bank_busy;
+  assign discard_start = head_ready && queue_head.discard;
+  assign scan_end = data_q && (data_addr_q == LAST_BIN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reading_q   <= 1'b0;
       read_addr_q <= '0;
-      zero_q      <= 1'b0;
-      zero_addr_q <= '0;
+      data_q      <= 1'b0;
+      data_addr_q <= '0;
       out_valid_q <= 1'b0;
       out_first_q <= 1'b0;
       out_last_q  <= 1'b0;
@@ -246,44 +297,37 @@ module bsu_hist_accum
         reading_q   <= (read_addr_q != LAST_BIN);
         read_addr_q <= read_addr_q + ADDR_W'(1);
       end
-      zero_q      <= reading_q;
-      zero_addr_q <= read_addr_q;
-      out_valid_q <= zero_q;
-      out_first_q <= zero_q && (zero_addr_q == '0);
-      out_last_q  <= zero_q && (zero_addr_q == LAST_BIN);
+      data_q      <= reading_q;
+      data_addr_q <= read_addr_q;
+      out_valid_q <= data_q || discard_start;
+      out_first_q <= (data_q && (data_addr_q == '0)) || discard_start;
+      out_last_q  <= (data_q && (data_addr_q == LAST_BIN)) || discard_start;
     end
   end
 
-  // Output word and its descriptor
+  // Output word
+  // The live bit is read beside the RAM and registered, so it only gates the read data.
   always_ff @(posedge clk_i) begin
-    if (zero_q) out_word_q <= ram_rdata[scan_bank_q];
-    if (zero_q && zero_addr_q == '0) out_desc_q <= desc_q[scan_bank_q];
+    data_live_q <= live_q[scan_bank_q][read_addr_q];
+    if (data_q) out_word_q <= data_live_q ? ram_rdata[scan_bank_q] : '0;
+    else if (discard_start) out_word_q <= '0;
   end
 
   assign word_valid_o = out_valid_q;
   assign word_first_o = out_first_q;
   assign word_last_o  = out_last_q;
   assign word_o       = out_word_q;
-  assign word_desc_o  = out_desc_q;
+  assign word_desc_o  = queue_head;
 
   // Bank RAMs
+  // A hit writes the whole word, because the other lanes of a word that was not live
+  // still hold counts of an earlier group.
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic hit_write;
-    logic zero_write;
-
-    assign hit_write  = hit2_q && (bank2_q == 1'(b));
-    assign zero_write = zero_q && (scan_bank_q == 1'(b));
-
-    always_comb begin
-      ram_we[b]    = !clear_done_q || hit_write || zero_write;
-      ram_waddr[b] = !clear_done_q ? clear_addr_q : hit_write ? bin2_q : zero_addr_q;
-      ram_wdata[b] = hit_write ? sum2 : '0;
-      ram_wmask[b] = '1;
-      if (hit_write) ram_wmask[b] = GROUP'(1) << lane2_q;
-
-      ram_re[b]    = (hit_read && fill_bank_q == 1'(b)) || (reading_q && scan_bank_q == 1'(b));
-      ram_raddr[b] = (hit_read && fill_bank_q == 1'(b)) ? ADDR_W'(entry_i.bin) : read_addr_q;
-    end
+    assign ram_we[b]    = hit2_q && (bank2_q == 1'(b));
+    assign ram_waddr[b] = bin2_q;
+    assign ram_wdata[b] = sum2;
+    assign ram_re[b]    = (hit_read && fill_bank_q == 1'(b)) || (reading_q && scan_bank_q == 1'(b));
+    assign ram_raddr[b] = (hit_read && fill_bank_q == 1'(b)) ? ADDR_W'(entry_i.bin) : read_addr_q;
 
     bsu_sram_2p #(
         .WORDS(BINS),
@@ -293,7 +337,6 @@ module bsu_hist_accum
         .we_i   (ram_we[b]),
         .waddr_i(ram_waddr[b]),
         .wdata_i(ram_wdata[b]),
-        .wmask_i(ram_wmask[b]),
         .re_i   (ram_re[b]),
         .raddr_i(ram_raddr[b]),
         .rdata_o(ram_rdata[b])
@@ -304,73 +347,117 @@ module bsu_hist_accum
 
   `BSU_ASSERT_KNOWN(a_pop_known, entry_pop_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_stream_flags_known, {word_valid_o, word_first_o, word_last_o}, clk_i, rst_ni)
-  `BSU_ASSERT_KNOWN(a_clear_done_known, clear_done_o, clk_i, rst_ni)
-  `BSU_ASSERT(a_word_known, word_valid_o |-> !$isunknown(word_o), clk_i, rst_ni)
+  `BSU_ASSERT(a_word_known, word_valid_o |-> !$isunknown({word_o, word_desc_o.discard}), clk_i,
+              rst_ni)
   `BSU_ASSERT(a_entry_known, entry_pop_o |-> !$isunknown({entry_i.hit, entry_i.seal}), clk_i,
               rst_ni)
   `BSU_ASSERT(a_hit_known, hit_read |-> !$isunknown({entry_i.lane, entry_i.bin}), clk_i, rst_ni)
-  `BSU_ASSERT(a_clear_done_stays, clear_done_o |=> clear_done_o, clk_i, rst_ni)
+  `BSU_ASSERT(a_seal_known, seal |-> !$isunknown(entry_desc_i.discard), clk_i, rst_ni)
 
   // Entries
   `BSU_ASSERT(a_pop_with_fill_bank,
-              entry_pop_o |-> entry_valid_i && clear_done_q && state_q[fill_bank_q] == BANK_FILL,
-              clk_i, rst_ni)
+              entry_pop_o |-> entry_valid_i && state_q[fill_bank_q] == BANK_FILL, clk_i, rst_ni)
+  `BSU_ASSERT(a_seal_with_room, seal |-> !queue_full, clk_i, rst_ni)
+  `BSU_ASSERT(
+      a_sealed_banks_queued,
+      32'(state_q[0] inside {BANK_SEALED, BANK_SCANNING}) + 32'(state_q[1] inside {BANK_SEALED, BANK_SCANNING}) <= 32'(queue_count),
+      clk_i, rst_ni)
   `BSU_ASSERT(a_hit_in_range, hit_read |-> (32'(entry_i.bin) < BINS && 32'(entry_i.lane) < GROUP),
               clk_i, rst_ni)
 
   // Ownership
-  // A bank is accumulated only in fill and sealed, and only the scan touches it in scanning.
-  `BSU_ASSERT(a_one_fill_bank, !(state_q[0] == BANK_FILL && state_q[1] == BANK_FILL), clk_i, rst_ni)
+  // A bank is accumulated only in fill and sealed, drained of its landing hits only as the
+  // fill bank, and only the scan touches it in scanning.
+  `BSU_ASSERT(
+      a_one_fill_bank,
+      !(state_q[0] inside {BANK_FILL, BANK_DRAIN} && state_q[1] inside {BANK_FILL, BANK_DRAIN}),
+      clk_i, rst_ni)
   `BSU_ASSERT(a_one_scan_bank, !(state_q[0] == BANK_SCANNING && state_q[1] == BANK_SCANNING),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_hit_read_outside_scan, hit1_q |-> state_q[bank1_q] != BANK_SCANNING, clk_i, rst_ni)
-  `BSU_ASSERT(a_hit_write_outside_scan, hit2_q |-> state_q[bank2_q] != BANK_SCANNING, clk_i, rst_ni)
-  `BSU_ASSERT(a_stream_owns_bank, (reading_q || zero_q) |-> state_q[scan_bank_q] == BANK_SCANNING,
-              clk_i, rst_ni)
-  `BSU_ASSERT(a_fill_scan_apart, !(hit2_q && zero_q && bank2_q == scan_bank_q), clk_i, rst_ni)
-  `BSU_ASSERT(a_banks_free_in_clear,
-              !clear_done_q |-> state_q[0] == BANK_FREE && state_q[1] == BANK_FREE, clk_i, rst_ni)
-  `BSU_ASSERT(a_idle_in_clear,
-              !clear_done_q |-> !(hit1_q || hit2_q || reading_q || zero_q || out_valid_q), clk_i,
+  `BSU_ASSERT(a_drain_in_fill_bank, state_q[!fill_bank_q] != BANK_DRAIN, clk_i, rst_ni)
+  `BSU_ASSERT(a_hit_read_outside_scan,
+              hit1_q |-> state_q[bank1_q] inside {BANK_FILL, BANK_DRAIN, BANK_SEALED}, clk_i,
               rst_ni)
+  `BSU_ASSERT(a_hit_write_outside_scan,
+              hit2_q |-> state_q[bank2_q] inside {BANK_FILL, BANK_DRAIN, BANK_SEALED}, clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_stream_owns_bank, (reading_q || data_q) |-> state_q[scan_bank_q] == BANK_SCANNING,
+              clk_i, rst_ni)
+  `BSU_ASSERT(a_start_on_sealed, stream_start |-> state_q[scan_bank_q] == BANK_SEALED, clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_fill_scan_apart, !(hit2_q && reading_q && bank2_q == scan_bank_q), clk_i, rst_ni)
+  for (genvar b = 0; b < 2; b++) begin : g_clear_check
+    `BSU_ASSERT(a_clear_without_write, !(bank_clear[b] && hit2_q && bank2_q == 1'(b)), clk_i,
+                rst_ni)
+  end
 
   // Stream shape
   `BSU_ASSERT(a_desc_stable, (word_valid_o && !word_first_o) |-> $stable(word_desc_o), clk_i,
               rst_ni)
+  `BSU_ASSERT(
+      a_discard_word,
+      (word_valid_o && word_desc_o.discard) |-> (word_first_o && word_last_o && word_o == '0),
+      clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Reference counts of both banks, checked on every word the stream reads
   word_t ref_q[2][BINS];
 
-  always_ff @(posedge clk_i) begin
-    if (!clear_done_q) begin
-      ref_q[0][clear_addr_q] <= '0;
-      ref_q[1][clear_addr_q] <= '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q <= '{default: '{default: '0}};
+    end else begin
+      if (hit_read &&
+          ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] != COUNT_MAX) begin
+        ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] <=
+            ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] + HCOUNT_W'(1);
+      end
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (bank_clear[b]) ref_q[b] <= '{default: '0};
+      end
     end
-    if (hit_read && ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] != COUNT_MAX) begin
-      ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] <=
-          ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] + HCOUNT_W'(1);
-    end
-    if (zero_q) ref_q[scan_bank_q][zero_addr_q] <= '0;
   end
 
-  `BSU_ASSERT(a_word_count, zero_q |-> (ram_rdata[scan_bank_q] == ref_q[scan_bank_q][zero_addr_q]),
-              clk_i, rst_ni)
+  `BSU_ASSERT(
+      a_word_count,
+      data_q |-> ((data_live_q ? ram_rdata[scan_bank_q] : '0) == ref_q[scan_bank_q][data_addr_q]),
+      clk_i, rst_ni)
   `BSU_ASSERT(a_read_port_single, !(hit_read && reading_q && fill_bank_q == scan_bank_q), clk_i,
               rst_ni)
 
-  // Descriptors in seal order, for the streams that follow
-  desc_t seal_desc_q[2];
-  logic seal_index_q;
-  logic stream_index_q;
+  // Forwarding never crosses a clear of its bank
+  logic [1:0] clear1_q;
+  logic [1:0] clear2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seal_index_q   <= 1'b0;
-      stream_index_q <= 1'b0;
+      clear1_q <= '0;
+      clear2_q <= '0;
     end else begin
-      if (seal) seal_index_q <= !seal_index_q;
-      if (word_valid_o && word_last_o) stream_index_q <= !stream_index_q;
+      clear1_q <= bank_clear;
+      clear2_q <= clear1_q;
+    end
+  end
+
+  `BSU_ASSERT(
+      a_forward_same_group,
+      (hit1_q && ((hit2_q && bank2_q == bank1_q) || (hit3_q && bank3_q == bank1_q))) |-> !clear1_q[bank1_q] && !clear2_q[bank1_q],
+      clk_i, rst_ni)
+
+  // Descriptors in seal order, for the words that follow
+  localparam int unsigned INDEX_W = $clog2(GROUP_QUEUE_DEPTH);
+
+  desc_t seal_desc_q[GROUP_QUEUE_DEPTH];
+  logic [INDEX_W-1:0] seal_index_q;
+  logic [INDEX_W-1:0] stream_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seal_index_q   <= '0;
+      stream_index_q <= '0;
+    end else begin
+      if (seal) seal_index_q <= seal_index_q + INDEX_W'(1);
+      if (word_valid_o && word_last_o) stream_index_q <= stream_index_q + INDEX_W'(1);
     end
   end
 
@@ -389,24 +476,27 @@ module bsu_hist_accum
     if (!rst_ni) begin
       stream_words_q <= '0;
     end else if (word_valid_o) begin
-      stream_words_q <= (stream_words_q == (ADDR_W + 1)'(BINS - 1)) ? '0 : stream_words_q + 1'b1;
+      stream_words_q <= word_last_o ? '0 : stream_words_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (zero_q) stream_bin_q <= zero_addr_q;
+    if (data_q) stream_bin_q <= data_addr_q;
   end
 
   `BSU_ASSERT(a_stream_first, word_valid_o |-> (word_first_o == (stream_words_q == '0)), clk_i,
               rst_ni)
-  `BSU_ASSERT(a_stream_last,
-              word_valid_o |-> (word_last_o == (stream_words_q == (ADDR_W + 1)'(BINS - 1))), clk_i,
-              rst_ni)
+  `BSU_ASSERT(
+      a_stream_last,
+      (word_valid_o && !word_desc_o.discard) |-> (word_last_o == (stream_words_q == (ADDR_W + 1)'(BINS - 1))),
+      clk_i, rst_ni)
   `BSU_ASSERT(a_stream_unbroken, (stream_words_q != '0) |-> word_valid_o, clk_i, rst_ni)
-  `BSU_ASSERT(a_stream_in_order, word_valid_o |-> ((ADDR_W + 1)'(stream_bin_q) == stream_words_q),
-              clk_i, rst_ni)
+  `BSU_ASSERT(
+      a_stream_in_order,
+      (word_valid_o && !word_desc_o.discard) |-> ((ADDR_W + 1)'(stream_bin_q) == stream_words_q),
+      clk_i, rst_ni)
 
-  // Saturation only in discard groups, checked when the bank is streamed
+  // Saturation only in discard groups, which are never streamed
   logic [1:0] saturated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,7 +504,7 @@ module bsu_hist_accum
       saturated_q <= '0;
     end else begin
       for (int unsigned b = 0; b < 2; b++) begin
-        if (state_q[b] == BANK_SCANNING) begin
+        if (bank_clear[b]) begin
           saturated_q[b] <= 1'b0;
         end else if (hit2_q && bank2_q == 1'(b) && count2_q[lane2_q] == COUNT_MAX) begin
           saturated_q[b] <= 1'b1;
@@ -423,43 +513,21 @@ module bsu_hist_accum
     end
   end
 
-  `BSU_ASSERT(a_count_no_wrap,
-              stream_start |-> (!saturated_q[scan_bank_q] || desc_q[scan_bank_q].discard), clk_i,
-              rst_ni)
+  `BSU_ASSERT(a_count_no_wrap, stream_start |-> !saturated_q[scan_bank_q], clk_i, rst_ni)
 
-  // Freed banks are all zero, from a record of the words written non-zero
-  logic [1:0][BINS-1:0] nonzero_q;
-  logic [1:0]           freed_q;
-
-  function automatic logic [WORD_W-1:0] masked_data(logic [WORD_W-1:0] data,
-                                                    logic [GROUP-1:0] mask);
-    for (int unsigned i = 0; i < GROUP; i++) begin
-      if (!mask[i]) data[i*HCOUNT_W+:HCOUNT_W] = '0;
-    end
-    return data;
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < 2; b++) begin
-      if (ram_we[b]) begin
-        nonzero_q[b][ram_waddr[b]] <= (masked_data(ram_wdata[b], ram_wmask[b]) !== '0) ||
-            (nonzero_q[b][ram_waddr[b]] && ram_wmask[b] != '1);
-      end
-    end
-  end
+  // A bank handed back reads all zero
+  logic [1:0] freed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_q <= '0;
     end else begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        freed_q[b] <= scan_end && scan_bank_q == 1'(b);
-      end
+      freed_q <= bank_clear;
     end
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_freed_check
-    `BSU_ASSERT(a_freed_bank_zero, freed_q[b] |-> (nonzero_q[b] == '0), clk_i, rst_ni)
+    `BSU_ASSERT(a_freed_bank_zero, freed_q[b] |-> (live_q[b] == '0), clk_i, rst_ni)
   end
 `endif
 
@@ -469,7 +537,17 @@ module bsu_hist_accum
   `BSU_COVER(c_forward_second, hit1_q && hit3_q && bank1_q == bank3_q && bin1_q == bin3_q, clk_i,
              rst_ni)
   `BSU_COVER(c_hit_after_seal, $past(seal) && hit_read, clk_i, rst_ni)
-  `BSU_COVER(c_wait_for_bank, entry_valid_i && !pop && clear_done_q, clk_i, rst_ni)
+  `BSU_COVER(c_wait_for_bank, entry_valid_i && !pop, clk_i, rst_ni)
   `BSU_COVER(c_stream_after_stream, stream_start && $past(scan_end, 2), clk_i, rst_ni)
+  logic fill_draining;
+
+  assign fill_draining = (state_q[fill_bank_q] == BANK_DRAIN);
+
+  `BSU_COVER(c_fill_after_drain, hit_read && $past(fill_draining), clk_i, rst_ni)
+  `BSU_COVER(c_discard_before_sealed, discard_start && state_q[scan_bank_q] == BANK_SEALED, clk_i,
+             rst_ni)
+  `BSU_COVER(c_seal_waits_for_queue,
+             entry_valid_i && entry_i.seal && queue_full && state_q[fill_bank_q] == BANK_FILL,
+             clk_i, rst_ni)
 
 endmodule

@@ -437,7 +437,6 @@ module bsu_hist_echo
       .we_i   (write_valid_q),
       .waddr_i(write_addr),
       .wdata_i(WORD_W'(write_beat_q)),
-      .wmask_i('1),
       .re_i   (issue),
       .raddr_i(read_addr),
       .rdata_o(read_word)

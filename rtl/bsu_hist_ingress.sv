@@ -21,7 +21,6 @@ module bsu_hist_ingress
     // verilator lint_off SYNCASYNCNET
     input  logic       rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic       clear_done_i,
     input  logic       s_axis_tvalid_i,
     output logic       s_axis_tready_o,
     // The reserved bits are ignored.
@@ -185,8 +184,19 @@ module bsu_hist_ingress
   logic                                       in_frame_q;
   logic                                       discarding_q;
 
-  assign s_axis_tready_o = clear_done_i;
-  assign transfer        = s_axis_tvalid_i && clear_done_i;
+  // Ready from the first cycle after reset
+  logic                                       ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign s_axis_tready_o = ready_q;
+  assign transfer        = s_axis_tvalid_i && ready_q;
 
   // Early decode of the lane and of the range at every bin shift
   always_comb begin

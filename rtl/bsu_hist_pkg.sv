@@ -13,6 +13,9 @@ package bsu_hist_pkg;
   localparam int unsigned HIT_FIFO_DEPTH = 64;
   localparam int unsigned DESC_FIFO_DEPTH = 4;
 
+  // Sealed groups waiting in the accumulator for the scan
+  localparam int unsigned GROUP_QUEUE_DEPTH = 4;
+
   // Field widths
   localparam int unsigned TIME_W = 14;
   localparam int unsigned LANE_W = 5;

@@ -2,7 +2,8 @@
 // A word stream from the accumulator is followed by WINDOW + 1 zero bins of our own, which
 // carry the survival counts far enough to evaluate the windows up to b = BINS. Once the lanes
 // are through, their echo lists leave lane by lane as items, and only after the group's last
-// item do we take the next stream.
+// item do we take the next stream. A discard group comes as one word and skips the lanes, so
+// it leaves at once as one empty item per pixel.
 
 `include "bsu_assert.svh"
 
@@ -61,8 +62,10 @@ module bsu_hist_scan
   logic step_last_q;
   logic [GROUP-1:0][HCOUNT_W-1:0] step_count_q;
   logic take_first;
+  logic take_stream;
 
-  assign take_first = (state_q == SCAN_IDLE) && word_valid_i && word_first_i;
+  assign take_first  = (state_q == SCAN_IDLE) && word_valid_i && word_first_i;
+  assign take_stream = take_first && !word_desc_i.discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,9 +77,9 @@ module bsu_hist_scan
       step_valid_q <= 1'b0;
       step_first_q <= 1'b0;
       step_last_q  <= 1'b0;
-      if (take_first || (state_q == SCAN_STREAM && word_valid_i)) begin
+      if (take_stream || (state_q == SCAN_STREAM && word_valid_i)) begin
         step_valid_q <= 1'b1;
-        step_first_q <= take_first;
+        step_first_q <= take_stream;
         step_count_q <= word_i;
       end else if (state_q == SCAN_FLUSH) begin
         step_valid_q <= 1'b1;
@@ -202,8 +205,10 @@ module bsu_hist_scan
     end else begin
       unique case (state_q)
         SCAN_IDLE: begin
-          if (take_first) begin
+          if (take_stream) begin
             state_q <= SCAN_STREAM;
+          end else if (take_first) begin
+            state_q <= SCAN_SEND;
           end
         end
         SCAN_STREAM: begin
@@ -259,8 +264,12 @@ module bsu_hist_scan
   `BSU_ASSERT(a_stream_without_gaps, (state_q == SCAN_STREAM) |-> word_valid_i, clk_i, rst_ni)
   `BSU_ASSERT(a_stream_first_once, (state_q == SCAN_STREAM && word_valid_i) |-> !word_first_i,
               clk_i, rst_ni)
-  `BSU_ASSERT(a_window_in_range, take_first |-> window_legal, clk_i, rst_ni)
-  `BSU_ASSERT(a_echo_limit_in_range, take_first |-> echo_limit_legal, clk_i, rst_ni)
+  `BSU_ASSERT(a_window_in_range, take_stream |-> window_legal, clk_i, rst_ni)
+  `BSU_ASSERT(a_echo_limit_in_range, take_stream |-> echo_limit_legal, clk_i, rst_ni)
+  `BSU_ASSERT(a_discard_one_word, (take_first && word_desc_i.discard) |-> word_last_i, clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_discard_lists_empty, (take_first && word_desc_i.discard) |-> (lane_count == '0),
+              clk_i, rst_ni)
   `BSU_ASSERT(a_lanes_in_step, lane_done == {GROUP{lane_done[0]}}, clk_i, rst_ni)
   `BSU_ASSERT(a_item_held, (item_valid_o && !item_ready_i) |=> (item_valid_o && $stable(item_o)),
               clk_i, rst_ni)
@@ -271,6 +280,7 @@ module bsu_hist_scan
   `BSU_ASSERT_KNOWN(a_item_valid_known, item_valid_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_item_known, item_valid_o ? item_o : '0, clk_i, rst_ni)
   `BSU_COVER(c_item_stall, item_valid_o && !item_ready_i, clk_i, rst_ni)
+  `BSU_COVER(c_discard_group, take_first && word_desc_i.discard, clk_i, rst_ni)
   `BSU_COVER(c_group_evictions, item_valid_o && item_o.group_last && group_evicted_o != '0, clk_i,
              rst_ni)
 

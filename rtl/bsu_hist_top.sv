@@ -95,7 +95,6 @@ module bsu_hist_top
     hit_entry_t                             entry;
     logic                                   entry_pop;
     desc_t                                  entry_desc;
-    logic                                   clear_done;
     logic                                   scan_ready;
     logic                                   word_valid;
     logic                                   word_first;
@@ -118,7 +117,6 @@ module bsu_hist_top
     ) u_ingress (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
-        .clear_done_i   (clear_done),
         .s_axis_tvalid_i(s_axis_tvalid_i[h]),
         .s_axis_tready_o(head_tready[h]),
         .s_axis_tdata_i (in_beat_t'(s_axis_tdata_i[h])),
@@ -143,7 +141,6 @@ module bsu_hist_top
     ) u_accum (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
-        .clear_done_o (clear_done),
         .entry_valid_i(entry_valid),
         .entry_i      (entry),
         .entry_desc_i (entry_desc),

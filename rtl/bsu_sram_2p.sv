@@ -12,7 +12,6 @@ module bsu_sram_2p #(
     input logic                     we_i,
     input logic [$clog2(WORDS)-1:0] waddr_i,
     input logic [        WIDTH-1:0] wdata_i,
-    input logic [      WIDTH/8-1:0] wmask_i,
 
     // Read port
     input  logic                     re_i,
@@ -21,7 +20,6 @@ module bsu_sram_2p #(
 );
 
   localparam int unsigned ADDR_W = $clog2(WORDS);
-  localparam int unsigned BYTES = WIDTH / 8;
 
 `ifdef BSU_SRAM_MACROS
   localparam bit USE_MACROS = (WORDS * WIDTH > 4096);
@@ -54,11 +52,7 @@ module bsu_sram_2p #(
     // A read of the word written in the same cycle returns X. The macros do not
     // define that case, so we make any design that relies on it fail in simulation.
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        for (int unsigned i = 0; i < BYTES; i++) begin
-          if (wmask_i[i]) mem[waddr_i][i*8+:8] <= wdata_i[i*8+:8];
-        end
-      end
+      if (we_i) mem[waddr_i] <= wdata_i;
       if (re_i) begin
         if (!read_in_range || (we_i && waddr_i == raddr_i)) rdata_q <= 'x;
         else rdata_q <= mem[read_index];
@@ -125,13 +119,8 @@ module bsu_sram_2p #(
       assign read_sel_q = 1'b1;
     end
 
-    // Byte enables to bit enables
-    for (genvar i = 0; i < BYTES; i++) begin : g_bit_mask
-      assign tile_wmask[i*8+:8] = {8{wmask_i[i]}};
-    end
-    if (PADDED_W > WIDTH) begin : g_pad_mask
-      assign tile_wmask[PADDED_W-1:WIDTH] = '0;
-    end
+    // Whole words only, with the padding bits masked
+    assign tile_wmask = PADDED_W'({WIDTH{1'b1}});
 
     assign tile_wdata = PADDED_W'(wdata_i);
 

@@ -12,6 +12,17 @@ module tb_hist_accum;
   // First word at most this many cycles after the seal, the previous last word or scan ready
   localparam int unsigned START_LATENCY = 8;
   localparam int unsigned STALL_LIMIT = 16 * BINS + 1000;
+  // Cycles after a discard seal in which the accumulator may hold pops back
+  localparam int unsigned DRAIN_LIMIT = 3;
+  // Places of the hit FIFO that a beat needs, one being kept for an abort
+  localparam int unsigned BEAT_ROOM = 2;
+  // Scan of a kept group after its last word, and of a discard group after its word
+  localparam int unsigned WINDOW = 8;
+  localparam int unsigned SCAN_TAIL = WINDOW + 16 + 3 * GROUP;
+  localparam int unsigned DISCARD_TAIL = GROUP + 2;
+  // Shots of a group at the reference pace (PIXEL_GAP 58) and of the dense case
+  localparam int unsigned PACE_SHOTS = 58;
+  localparam int unsigned DENSE_SHOTS = 30;
 
   typedef logic [GROUP-1:0][HCOUNT_W-1:0] word_t;
 
@@ -20,16 +31,24 @@ module tb_hist_accum;
     desc_t      desc;
   } queued_t;
 
+  // Arrival of an entry at the hit FIFO in timed feeding, from the start of the scene
+  typedef struct {
+    int unsigned at;
+    bit          abort;
+  } arrival_t;
+
   typedef enum int {
     FEED_BURST,
     FEED_STEADY,
-    FEED_SPARSE
+    FEED_SPARSE,
+    FEED_TIMED
   } feed_mode_e;
 
   typedef enum int {
     SCAN_FAST,
     SCAN_RANDOM,
-    SCAN_SLOW
+    SCAN_SLOW,
+    SCAN_PACED
   } scan_mode_e;
 
   typedef enum int {
@@ -58,7 +77,6 @@ module tb_hist_accum;
   logic       clk = 1'b0;
   logic       rst_raw_n = 1'b0;
   logic       rst_n;
-  logic       clear_done;
   logic       entry_valid = 1'b0;
   hit_entry_t entry = '0;
   desc_t      entry_desc = '0;
@@ -88,7 +106,6 @@ module tb_hist_accum;
   ) u_accum (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .clear_done_o (clear_done),
       .entry_valid_i(entry_valid),
       .entry_i      (entry),
       .entry_desc_i (entry_desc),
@@ -109,13 +126,16 @@ module tb_hist_accum;
   endfunction
 
   // Entries not yet in the hit FIFO, the FIFO, and the groups in seal order
-  queued_t     pending                  [    $];
-  queued_t     fifo                     [    $];
-  group_c      expected                 [    $];
+  queued_t     pending                     [    $];
+  arrival_t    arrivals                    [    $];
+  queued_t     fifo                        [    $];
+  group_c      expected                    [    $];
   feed_mode_e  feed_mode = FEED_BURST;
   scan_mode_e  scan_mode = SCAN_FAST;
   logic        feed_on = 1'b0;
-  logic        feed_at_clear = 1'b0;
+  logic        feed_at_release = 1'b0;
+  int unsigned timed_start;
+  int unsigned overflows = 0;
 
   // Scan stand-in, ready while idle and busy for a while after each stream
   logic        scan_idle;
@@ -125,6 +145,10 @@ module tb_hist_accum;
   // Monitor state
   int unsigned sealed_count;
   int unsigned completed_count;
+  int unsigned kept_sealed;
+  int unsigned kept_completed;
+  int unsigned discard_seal_cycle;
+  logic        discard_sealed;
   int unsigned stream_pos;
   logic        in_stream;
   logic        desc_seen;
@@ -133,46 +157,57 @@ module tb_hist_accum;
   int unsigned last_seal_cycle;
   int unsigned last_word_cycle;
   int unsigned release_cycle;
-  logic        clear_seen;
+  logic        release_seen;
   int unsigned progress_cycle;
 
   // Pops of the last three cycles, for the scenario counts
-  logic        hist_valid               [    3];
-  logic        hist_hit                 [    3];
-  logic        hist_seal                [    3];
-  int unsigned hist_bin                 [    3];
+  logic        hist_valid                  [    3];
+  logic        hist_hit                    [    3];
+  logic        hist_seal                   [    3];
+  int unsigned hist_bin                    [    3];
   int unsigned run_length;
 
   // Scenario counts
   int unsigned words_checked = 0;
   int unsigned groups_checked = 0;
   int unsigned hits_popped = 0;
-  int unsigned forward_next             [GROUP];
-  int unsigned forward_second           [GROUP];
-  int unsigned trains                   [    5];
+  int unsigned forward_next                [GROUP];
+  int unsigned forward_second              [GROUP];
+  int unsigned trains                      [    5];
   int unsigned hit_after_seal = 0;
   int unsigned same_word_after_seal = 0;
   int unsigned blocked_cycles = 0;
   int unsigned discard_groups = 0;
-  int unsigned saturated_words = 0;
+  int unsigned discard_refills = 0;
+  int unsigned same_word_after_discard = 0;
+  int unsigned queue_waits = 0;
+  logic        popped_hit_valid;
+  int unsigned popped_hit_bin;
+  logic        discard_hit_valid;
+  int unsigned discard_hit_bin;
   int unsigned full_words = 0;
   int unsigned first_cycle_pops = 0;
   int unsigned traffic_resets = 0;
 
   function automatic void monitor_reset();
-    sealed_count    = 0;
-    completed_count = 0;
-    stream_pos      = 0;
-    in_stream       = 1'b0;
-    desc_seen       = 1'b0;
-    current         = null;
-    last_seal_cycle = 0;
-    last_word_cycle = 0;
-    clear_seen      = 1'b0;
-    scan_idle       = 1'b1;
-    scan_busy_left  = 0;
-    scan_idle_since = cycle;
-    run_length      = 0;
+    sealed_count      = 0;
+    completed_count   = 0;
+    kept_sealed       = 0;
+    kept_completed    = 0;
+    discard_sealed    = 1'b0;
+    popped_hit_valid  = 1'b0;
+    discard_hit_valid = 1'b0;
+    stream_pos        = 0;
+    in_stream         = 1'b0;
+    desc_seen         = 1'b0;
+    current           = null;
+    last_seal_cycle   = 0;
+    last_word_cycle   = 0;
+    release_seen      = 1'b0;
+    scan_idle         = 1'b1;
+    scan_busy_left    = 0;
+    scan_idle_since   = cycle;
+    run_length        = 0;
     for (int i = 0; i < 3; i++) begin
       hist_valid[i] = 1'b0;
       hist_hit[i]   = 1'b0;
@@ -181,10 +216,11 @@ module tb_hist_accum;
     end
   endfunction
 
-  function automatic int unsigned scan_delay();
+  function automatic int unsigned scan_delay(logic discard);
     case (scan_mode)
       SCAN_FAST:   return $urandom_range(3);
       SCAN_RANDOM: return $urandom_range(BINS);
+      SCAN_PACED:  return discard ? DISCARD_TAIL : SCAN_TAIL;
       default:     return $urandom_range(4 * BINS, 2 * BINS);
     endcase
   endfunction
@@ -210,6 +246,21 @@ module tb_hist_accum;
       fail("word outside a stream");
       return;
     end
+    if (current != null && current.desc.discard) begin
+      // A discard group passes as one empty word
+      if (!(word_first && word_last)) fail("discard group not a single word");
+      if (word !== '0) fail("discard word not empty");
+      if (word_desc !== current.desc) fail("descriptor of a discard group differs");
+      words_checked++;
+      in_stream = 1'b0;
+      completed_count++;
+      last_word_cycle = cycle;
+      progress_cycle  = cycle;
+      scan_busy_left  = scan_delay(1'b1);
+      groups_checked++;
+      discard_groups++;
+      return;
+    end
     if (current != null) begin
       if (word_desc !== current.desc) begin
         fail($sformatf(
@@ -227,10 +278,7 @@ module tb_hist_accum;
           fail($sformatf("bin %0d lane %0d: count %0d, want %0d", stream_pos, lane, word[lane], want
                ));
         end
-        if (want == COUNT_MAX) begin
-          if (current.desc.discard) saturated_words++;
-          else full_words++;
-        end
+        if (want == COUNT_MAX) full_words++;
       end
     end
     words_checked++;
@@ -240,13 +288,11 @@ module tb_hist_accum;
     if (word_last) begin
       in_stream = 1'b0;
       completed_count++;
+      kept_completed++;
       last_word_cycle = cycle;
       progress_cycle  = cycle;
-      scan_busy_left  = scan_delay();
-      if (current != null) begin
-        groups_checked++;
-        if (current.desc.discard) discard_groups++;
-      end
+      scan_busy_left  = scan_delay(1'b0);
+      if (current != null) groups_checked++;
     end
     stream_pos++;
   endfunction
@@ -279,7 +325,10 @@ module tb_hist_accum;
     end
     popped = fifo.pop_front();
     progress_cycle = cycle;
-    if (!clear_seen) fail("pop before the clear sweep is done");
+    if (discard_sealed && cycle - discard_seal_cycle <= DRAIN_LIMIT + 1 && popped.entry.hit) begin
+      discard_refills++;
+      if (discard_hit_valid && int'(popped.entry.bin) == discard_hit_bin) same_word_after_discard++;
+    end
     hist_valid[0] = 1'b1;
     hist_hit[0]   = popped.entry.hit;
     hist_seal[0]  = popped.entry.seal;
@@ -287,6 +336,8 @@ module tb_hist_accum;
     if (popped.entry.hit) begin
       int unsigned lane = int'(popped.entry.lane);
       hits_popped++;
+      popped_hit_valid = 1'b1;
+      popped_hit_bin   = int'(popped.entry.bin);
       // A seal between two hits puts them in different banks
       if (hist_valid[1] && hist_hit[1] && !hist_seal[1] && hist_bin[1] == hist_bin[0]) begin
         forward_next[lane]++;
@@ -310,6 +361,14 @@ module tb_hist_accum;
       end_train();
       sealed_count++;
       last_seal_cycle = cycle;
+      if (popped.desc.discard) begin
+        discard_sealed     = 1'b1;
+        discard_seal_cycle = cycle;
+        discard_hit_valid  = popped_hit_valid;
+        discard_hit_bin    = popped_hit_bin;
+      end else begin
+        kept_sealed++;
+      end
     end
   endfunction
 
@@ -320,20 +379,16 @@ module tb_hist_accum;
       release_cycle = cycle + 1;
     end else begin
       int unsigned outstanding;
+      int unsigned queued;
       logic        waiting;
+      logic        may_wait;
 
-      // Clear sweep
-      if (clear_done) begin
-        if (!clear_seen && cycle - release_cycle < BINS) begin
-          fail($sformatf(
-               "clear done %0d cycles after reset, before a full sweep", cycle - release_cycle));
-        end
-        if (!clear_seen && entry_valid && entry_pop) first_cycle_pops++;
-        clear_seen = 1'b1;
-      end else begin
-        if (clear_seen) fail("clear done fell");
-        if (cycle - release_cycle > BINS + 4) fail("clear sweep too long");
-      end
+      // First cycle after reset
+      if (!release_seen && entry_valid && entry_pop) first_cycle_pops++;
+      release_seen = 1'b1;
+
+      // Groups waiting for the scan as the cycle starts, discard groups included
+      queued = sealed_count - completed_count;
 
       // Words
       if (word_valid) begin
@@ -342,21 +397,32 @@ module tb_hist_accum;
         fail($sformatf("gap in a stream at bin %0d", stream_pos));
         in_stream = 1'b0;
       end
-      if (desc_seen && !(word_valid && word_first) && word_desc !== last_desc) begin
-        fail("descriptor changed between streams");
+      if (in_stream && desc_seen && word_desc !== last_desc) begin
+        fail("descriptor changed in a stream");
       end
 
-      // Pops, taken up again as soon as a stream has freed its bank
-      outstanding = sealed_count - completed_count;
+      // Pops, taken up again as soon as a stream has freed its bank. Only kept groups hold
+      // a bank, and a discard group holds its bank back for a few cycles only.
+      outstanding = kept_sealed - kept_completed;
       if (outstanding > 2) fail($sformatf("%0d banks sealed", outstanding));
+      may_wait = (discard_sealed && cycle - discard_seal_cycle <= DRAIN_LIMIT) ||
+                 (entry_valid && fifo.size() > 0 && fifo[0].entry.seal &&
+                  queued >= GROUP_QUEUE_DEPTH);
+      if (entry_valid && !entry_pop && fifo.size() > 0 && fifo[0].entry.seal &&
+          queued >= GROUP_QUEUE_DEPTH) begin
+        queue_waits++;
+      end
       if (entry_pop && !entry_valid) begin
         fail("pop without an entry");
-      end else if (entry_valid && clear_seen && outstanding < 2 && !entry_pop) begin
+      end else if (entry_valid && outstanding < 2 && !entry_pop && !may_wait) begin
         fail("entry not popped while a bank is free");
       end else if (entry_pop && outstanding >= 2) begin
         fail("entry popped while both banks are sealed");
+      end else if (entry_pop && fifo.size() > 0 && fifo[0].entry.seal &&
+                   queued >= GROUP_QUEUE_DEPTH) begin
+        fail("seal popped with every place of the group queue taken");
       end
-      if (entry_valid && clear_seen && !entry_pop) blocked_cycles++;
+      if (entry_valid && !entry_pop) blocked_cycles++;
       take_entry(entry_pop && entry_valid);
 
       // Stream start latency, from the seal, the last stream or the scan ready
@@ -391,11 +457,28 @@ module tb_hist_accum;
   task automatic tick();
     @(negedge clk);
     if (!rst_n) fifo.delete();
-    if (feed_at_clear && clear_done) begin
-      feed_at_clear = 1'b0;
+    if (feed_at_release && rst_n) begin
+      feed_at_release = 1'b0;
       feed_on = 1'b1;
     end
-    if (feed_on) begin
+    if (feed_on && feed_mode == FEED_TIMED) begin
+      // Entries arrive at the head's pace, and one without room is an overflow
+      while (pending.size() > 0 && arrivals[0].at <= cycle - timed_start) begin
+        int unsigned need = arrivals[0].abort ? 1 : BEAT_ROOM;
+        if (fifo.size() + need > FIFO_DEPTH) begin
+          overflows++;
+          if (overflows == 1) begin
+            fail($sformatf(
+                 "hit FIFO overflow at scene cycle %0d, %0d entries waiting",
+                 cycle - timed_start,
+                 fifo.size()
+                 ));
+          end
+        end
+        fifo.push_back(pending.pop_front());
+        void'(arrivals.pop_front());
+      end
+    end else if (feed_on) begin
       int unsigned room = FIFO_DEPTH - fifo.size();
       int unsigned count;
       case (feed_mode)
@@ -406,6 +489,7 @@ module tb_hist_accum;
       if (count > room) count = room;
       for (int unsigned i = 0; i < count && pending.size() > 0; i++) begin
         fifo.push_back(pending.pop_front());
+        void'(arrivals.pop_front());
       end
     end
     entry_valid = (fifo.size() > 0);
@@ -439,6 +523,7 @@ module tb_hist_accum;
   // Group generation
 
   int unsigned lane_cursor = 0;
+  logic        repeat_word = 1'b0;
   logic        last_hit_valid = 1'b0;
   int unsigned last_hit_lane;
   int unsigned last_hit_bin;
@@ -453,11 +538,19 @@ module tb_hist_accum;
     endcase
   endfunction
 
+  function automatic void push_entry(queued_t q, int unsigned at, bit abort);
+    arrival_t arrival;
+    arrival.at    = at;
+    arrival.abort = abort;
+    pending.push_back(q);
+    arrivals.push_back(arrival);
+  endfunction
+
   function automatic void push_hit(group_c group, int unsigned lane, int unsigned bin);
     queued_t q;
     q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: 1'b0};
     q.desc  = desc_t'(random_bits());
-    pending.push_back(q);
+    push_entry(q, 0, 1'b0);
     group.add(lane, bin);
     last_hit_valid = 1'b1;
     last_hit_lane  = lane;
@@ -498,8 +591,8 @@ module tb_hist_accum;
     group.desc.discard = discard;
 
     // The first hit of a group sometimes repeats the last word of the one before
-    if (kind != KIND_EMPTY && last_hit_valid && $urandom_range(1) == 0) begin
-      push_hit(group, last_hit_lane, last_hit_bin);
+    if (kind != KIND_EMPTY && last_hit_valid && (repeat_word || $urandom_range(1) == 0)) begin
+      repeat (repeat_word ? $urandom_range(3, 1) : 1) push_hit(group, last_hit_lane, last_hit_bin);
     end
 
     case (kind)
@@ -529,7 +622,7 @@ module tb_hist_accum;
       q.entry.hit = 1'b0;
       q.entry.seal = 1'b1;
       q.desc = group.desc;
-      pending.push_back(q);
+      push_entry(q, 0, 1'b0);
     end
     expected.push_back(group);
   endfunction
@@ -546,7 +639,84 @@ module tb_hist_accum;
     end
   endfunction
 
-  // Reset and the clear sweep
+  // A cut in mid-group followed at once by a group that starts on the cut group's last word
+  function automatic void push_cut_handover();
+    repeat_word = 1'b1;
+    push_group(KIND_TRAINS, 1'b1);
+    push_group(KIND_TRAINS, 1'b0);
+    repeat_word = 1'b0;
+  endfunction
+
+  // Head pace: a beat a cycle, a shot of GROUP beats with lane = beat, a hit on a beat with
+  // the given chance in tenths, at a bin of timestamps 40 to 400
+  int unsigned scene_time;
+  int unsigned scene_overflows;
+
+  function automatic group_c open_group(logic discard);
+    group_c group = new();
+    group.desc = desc_t'(random_bits());
+    group.desc.discard = discard;
+    return group;
+  endfunction
+
+  function automatic void pace_beats(group_c group, int unsigned beats, int unsigned tenths,
+                                     logic close);
+    for (int unsigned i = 0; i < beats; i++) begin
+      queued_t q;
+      logic    last = close && (i == beats - 1);
+      q.desc = last ? group.desc : desc_t'(random_bits());
+      if ($urandom_range(9) < tenths) begin
+        int unsigned lane = i % GROUP;
+        int unsigned bin = $urandom_range(400, 40) % BINS;
+        q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: last};
+        push_entry(q, scene_time, 1'b0);
+        group.add(lane, bin);
+      end else if (last) begin
+        q.entry = random_entry();
+        q.entry.hit = 1'b0;
+        q.entry.seal = 1'b1;
+        push_entry(q, scene_time, 1'b0);
+      end
+      scene_time++;
+    end
+    if (close) expected.push_back(group);
+  endfunction
+
+  // The frame start that truncates a frame seals its open group in the same cycle
+  function automatic void pace_abort(group_c group);
+    queued_t q;
+    q.entry = random_entry();
+    q.entry.hit = 1'b0;
+    q.entry.seal = 1'b1;
+    q.desc = group.desc;
+    push_entry(q, scene_time, 1'b1);
+    expected.push_back(group);
+  endfunction
+
+  // Complete group, a cut frame of the given beats, and the next frame's complete group
+  function automatic void pace_cut(int unsigned gap, int unsigned cut_beats,
+                                   int unsigned cut_tenths, int unsigned pause, int unsigned shots,
+                                   int unsigned tenths);
+    group_c cut = open_group(1'b1);
+    scene_time += gap;
+    pace_beats(cut, cut_beats, cut_tenths, 1'b0);
+    scene_time += pause;
+    pace_abort(cut);
+    pace_beats(open_group(1'b0), shots * GROUP, tenths, 1'b1);
+  endfunction
+
+  task automatic run_timed(string label);
+    feed_mode = FEED_TIMED;
+    scan_mode = SCAN_PACED;
+    overflows = 0;
+    timed_start = cycle;
+    feed_on = 1'b1;
+    while (pending.size() > 0) tick();
+    drain(label);
+    $display("%s: %0d hit FIFO overflows", label, overflows);
+  endtask
+
+  // Reset
 
   // Reset edges fall anywhere between the clock edges
   task automatic skew();
@@ -564,8 +734,9 @@ module tb_hist_accum;
     skew();
     rst_raw_n = 1'b0;
     feed_on = 1'b0;
-    feed_at_clear = 1'b0;
+    feed_at_release = 1'b0;
     pending.delete();
+    arrivals.delete();
     fifo.delete();
     expected.delete();
     last_hit_valid = 1'b0;
@@ -594,14 +765,14 @@ module tb_hist_accum;
     release_cycle  = 0;
     progress_cycle = 0;
 
-    // Entries wait from the first cycle after reset; none may be taken in the sweep
+    // Entries wait from the first cycle after reset
     apply_reset();
     feed_mode = FEED_BURST;
     scan_mode = SCAN_FAST;
     push_group(KIND_TRAINS, 1'b0);
     push_group(KIND_TRAINS, 1'b0);
     feed_on = 1'b1;
-    drain("entries waiting in the sweep");
+    drain("entries waiting at reset release");
 
     // Back-to-back trains on every lane with a fast scan
     for (int unsigned g = 0; g < 12; g++) push_group(KIND_TRAINS, 1'b0);
@@ -626,8 +797,45 @@ module tb_hist_accum;
     push_mixed(10);
     drain("mixed, burst feed");
 
+    // Cut groups handed back at once, with same-word trains across the hand-over
+    for (int unsigned r = 0; r < 3; r++) begin
+      scan_mode = scan_mode_e'(r);
+      feed_mode = FEED_BURST;
+      for (int unsigned g = 0; g < 8; g++) push_cut_handover();
+      drain($sformatf("cut and hand-over %0d", r));
+    end
+
+    // Discard groups behind two sealed banks, until the group queue is full
+    scan_mode = SCAN_SLOW;
+    feed_mode = FEED_BURST;
+    push_group(KIND_SPARSE, 1'b0);
+    push_group(KIND_SPARSE, 1'b0);
+    for (int unsigned g = 0; g < 5; g++) push_group(KIND_EMPTY, 1'b1);
+    push_group(KIND_TRAINS, 1'b0);
+    drain("discard groups queued");
+
+    // A frame cut at the reference pace, the next frame starting at once
+    scene_time = 0;
+    pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 9, 1'b1);
+    pace_cut(10, 6 * GROUP, 9, 0, PACE_SHOTS, 9);
+    run_timed("cut at the reference pace");
+
+    // Dense case: a short frame, a frame start with four hits, and a dense frame
+    scene_time = 0;
+    pace_beats(open_group(1'b0), 4 * GROUP, 9, 1'b1);
+    pace_cut(0, 4, 10, 100, DENSE_SHOTS, 10);
+    run_timed("cut before a dense frame");
+
+    // A cut at every shot count of the group, each inside its shot
+    scene_time = 0;
+    pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 9, 1'b1);
+    for (int unsigned shots = 0; shots < PACE_SHOTS; shots++) begin
+      pace_cut(10, shots * GROUP + $urandom_range(GROUP, 1), 9, 0, PACE_SHOTS, 9);
+    end
+    run_timed("cut at every shot count");
+
     // Resets in the middle of traffic, each followed by an entry in the first cycle
-    // that the sweep allows
+    // after the release
     for (int unsigned r = 0; r < 6; r++) begin
       scan_mode = scan_mode_e'($urandom_range(2));
       feed_mode = feed_mode_e'($urandom_range(1));
@@ -637,7 +845,7 @@ module tb_hist_accum;
       apply_reset();
       push_group(KIND_TRAINS, 1'b0);
       push_mixed(3);
-      feed_at_clear = 1'b1;
+      feed_at_release = 1'b1;
       drain($sformatf("reset %0d", r));
     end
 
@@ -661,9 +869,11 @@ module tb_hist_accum;
     if (same_word_after_seal == 0) fail("no hit on the sealed word right after its seal");
     if (blocked_cycles == 0) fail("no entry waited for a bank");
     if (discard_groups == 0) fail("no discard group");
-    if (saturated_words == 0) fail("no saturated count");
     if (full_words == 0) fail("no count of 255 in a sealed group");
-    if (first_cycle_pops == 0) fail("no pop in the first cycle after the sweep");
+    if (first_cycle_pops == 0) fail("no pop in the first cycle after reset");
+    if (discard_refills == 0) fail("no hit into a bank right after its discard seal");
+    if (same_word_after_discard == 0) fail("no hit on a discarded word right after the cut");
+    if (queue_waits == 0) fail("no seal waited for the group queue");
     if (traffic_resets == 0) fail("no reset in traffic");
 
     $display("groups %0d, words %0d, hits %0d, trains %0d/%0d/%0d/%0d, hits after a seal %0d,",

@@ -340,9 +340,17 @@ module tb_hist_lane;
     desc.stats.hits = STAT_W'(group_index);
     group_index++;
 
+    // A discard group skips the lanes and leaves as one empty item per pixel
     evicted = 0;
     for (int l = 0; l < GROUP; l++) begin
-      evicted += model_lane(l, l == GROUP - 1, items);
+      if (discard) begin
+        item_t empty = '0;
+        empty.pixel_end  = 1'b1;
+        empty.group_last = (l == GROUP - 1);
+        items.push_back(empty);
+      end else begin
+        evicted += model_lane(l, l == GROUP - 1, items);
+      end
     end
     foreach (items[i]) begin
       expect_items.push_back(items[i]);
@@ -352,11 +360,12 @@ module tb_hist_lane;
 
     do @(negedge clk); while (!scan_ready);
     repeat (start_delay) @(negedge clk);
-    expect_start.push_back(int'(cycle) + int'(BINS) + int'(cfg.window) + items.size());
-    for (int b = 0; b < BINS; b++) begin
+    if (discard) expect_start.push_back(int'(cycle) + items.size());
+    else expect_start.push_back(int'(cycle) + int'(BINS) + int'(cfg.window) + items.size());
+    for (int b = 0; b < (discard ? 1 : BINS); b++) begin
       word_valid = 1'b1;
       word_first = (b == 0);
-      word_last  = (b == BINS - 1);
+      word_last  = discard || (b == BINS - 1);
       word_desc  = desc;
       for (int l = 0; l < GROUP; l++) word[l] = HCOUNT_W'(hist[l][b]);
       @(negedge clk);
@@ -518,7 +527,7 @@ module tb_hist_lane;
     end
     send_group(0);
 
-    // Discard group with counts over N
+    // Discard group, which skips the lanes whatever its counts
     base_group(5, ECHOES);
     discard = 1'b1;
     shots   = 100;
