@@ -18,7 +18,9 @@ endclass
 class bsu_hist_tb_stats_line;
   bit aborted;
   int cause;
-  int counts  [HIST_STAT_REGS];
+  // Published right before the next frame, so no poll can read it
+  bit unpolled;
+  int counts[HIST_STAT_REGS];
 endclass
 
 class bsu_hist_tb_stats_list;
@@ -82,6 +84,10 @@ class bsu_hist_tb_scene;
   int               resets;
   longint           reset_cycle     [MAX_EPOCHS];
   int               reset_length    [MAX_EPOCHS];
+  // Frames of control.txt's unpolled lines: epoch, head and frame
+  int               unpolled_epoch  [         $];
+  int               unpolled_head   [         $];
+  int               unpolled_frame  [         $];
 
   // bsu_tb_sink takes its patterns from a suppressor scene object, so each
   // head gets one that holds only the patterns of its sink<h>.txt.
@@ -135,6 +141,7 @@ class bsu_hist_tb_scene;
       load_stats(h);
       load_errors(h);
     end
+    mark_unpolled();
     if (last_sync_epoch > resets)
       report_error($sformatf(
                    "scene files have %0d SYNC lines but control.txt has %0d reset lines",
@@ -161,6 +168,22 @@ class bsu_hist_tb_scene;
       end
     end
     return error_count == 0;
+  endfunction
+
+  local function void mark_unpolled();
+    bsu_hist_tb_stats_list list;
+    foreach (unpolled_epoch[i]) begin
+      if (unpolled_epoch[i] > resets || unpolled_head[i] >= num_heads) begin
+        report_error($sformatf("control.txt: unpolled line %0d names no epoch or head", i));
+        continue;
+      end
+      list = epochs[unpolled_epoch[i]].stats[unpolled_head[i]];
+      if (unpolled_frame[i] >= list.line.size()) begin
+        report_error($sformatf("control.txt: unpolled line %0d names no frame", i));
+        continue;
+      end
+      list.line[unpolled_frame[i]].unpolled = 1;
+    end
   endfunction
 
   // A beat-anchored access starts in the cycle before its beat, which is
@@ -247,6 +270,10 @@ class bsu_hist_tb_scene;
         reset_length[resets] = int'(decimal(words[2]));
         if (reset_length[resets] < 1) reset_length[resets] = 1;
         resets++;
+      end else if (words[0] == "unpolled" && words.size() == 4) begin
+        unpolled_epoch.push_back(int'(decimal(words[1])));
+        unpolled_head.push_back(int'(decimal(words[2])));
+        unpolled_frame.push_back(int'(decimal(words[3])));
       end else report_error({reader.where(), ": unsupported control line '", line, "'"});
     end
     reader.close();

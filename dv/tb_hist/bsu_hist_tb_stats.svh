@@ -22,6 +22,7 @@ class bsu_hist_tb_stats;
   longint                seen            [MAX_HEADS];
   int                    compared        [MAX_HEADS];
   int                    skipped         [MAX_HEADS];
+  int                    passed_over     [MAX_HEADS];
   int                    retries;
 
   poll_state_e           state;
@@ -186,16 +187,22 @@ class bsu_hist_tb_stats;
   local function void compare(longint cycle, int head, logic [31:0] data[$]);
     bsu_hist_tb_stats_line expected;
     logic [15:0] delta;
+    int missed;
     int frame;
     string what;
-    delta = data[0][15:0] - 16'(seen[head]);
-    if (delta > 1) begin
-      skipped[head] += int'(delta) - 1;
+    delta  = data[0][15:0] - 16'(seen[head]);
+    // Frames that the scene marks unpolled may be passed over
+    missed = 0;
+    for (longint f = seen[head]; f < seen[head] + longint'(delta) - 1; f++)
+    if (f >= longint'(lines[head].line.size()) || !lines[head].line[f].unpolled) missed++;
+    else passed_over[head]++;
+    if (missed > 0) begin
+      skipped[head] += missed;
       report_error($sformatf(
                    "scene %s head %0d: %0d frames from frame %0d on were published before a poll at cycle %0d could read them, so their statistics are not compared",
                    scene,
                    head,
-                   delta - 1,
+                   missed,
                    seen[head],
                    cycle
                    ));
@@ -280,9 +287,10 @@ class bsu_hist_tb_stats;
 
   function string summary(int head);
     return $sformatf(
-        "head %0d statistics: %0d frames compared, %0d missed between polls",
+        "head %0d statistics: %0d frames compared, %0d unpolled, %0d missed between polls",
         head,
         compared[head],
+        passed_over[head],
         skipped[head]
     );
   endfunction

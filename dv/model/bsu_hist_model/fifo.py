@@ -99,6 +99,8 @@ class GroupTiming:
     in_rule: bool
     interval: int
     config: object
+    # Abort seal of a truncation, which is no group end for the rule
+    truncated: bool = False
 
 
 class FifoBounds:
@@ -125,17 +127,29 @@ class FifoBounds:
         The engine's state at a beat depends only on what came before, and a
         beat that is not a group end can always be followed by one that keeps
         the rule. So the guarantee of the specification covers every beat up
-        to the first group end that breaks the rule.
+        to the first group end that breaks the rule. The rule counts group
+        ends only, so a frame start that truncates a frame is covered as well,
+        and the next group end is spaced from the group end before the cut.
         """
         if self.sink.kind != "always":
             return False
-        previous = self.groups[-1] if self.groups else None
-        if previous is None or self._idle_start(previous.done_high, cycle):
+        latest = self.groups[-1] if self.groups else None
+        if latest is None or self._idle_start(latest.done_high, cycle):
             return True
-        if not previous.in_rule:
+        if not latest.in_rule:
             return False
-        return not group_end or cycle - previous.seal_push >= max(
+        previous = self._last_end()
+        if previous is None or not group_end:
+            return True
+        return cycle - previous.seal_push >= max(
             group_interval(self.build, config), previous.interval)
+
+    def _last_end(self):
+        """Latest seal that counts as a group end for the rule."""
+        for timing in reversed(self.groups):
+            if not timing.truncated:
+                return timing
+        return None
 
     def _idle_start(self, done, cycle):
         """True when the open group found every earlier group done.
@@ -166,7 +180,7 @@ class FifoBounds:
 
         extra counts an abort seal of the same cycle not pushed yet.
         """
-        if not extra and self.guaranteed(cycle, config, group_end):
+        if self.guaranteed(cycle, config, group_end):
             return True
         most_hits, least_hits, most_desc, least_desc = (
             value + extra for value in self._fill(cycle))
@@ -183,7 +197,7 @@ class FifoBounds:
                         f"{min(most_desc, DESC_FIFO_DEPTH)}")
 
     # Entries
-    def add(self, cycle, seal, config=None):
+    def add(self, cycle, seal, config=None, truncated=False):
         """Push one entry in cycle; config is the group's copy for a seal."""
         if self.first_cycle is None:
             self.first_cycle = cycle
@@ -201,25 +215,29 @@ class FifoBounds:
         self.seals.append(self.seals[-1] + int(seal))
         self.group.append(index)
         if seal:
-            self._sealed(cycle, low, config)
+            self._sealed(cycle, low, config, truncated)
 
-    def _sealed(self, cycle, low, config):
+    def _sealed(self, cycle, low, config, truncated):
         build = self.build
-        previous = self.groups[-1] if self.groups else None
+        latest = self.groups[-1] if self.groups else None
+        previous = self._last_end()
         interval = group_interval(build, config)
-        idle = previous is None or self._idle_start(previous.done_high, cycle)
-        spaced = previous is not None and previous.in_rule and \
-            cycle - previous.seal_push >= max(interval, previous.interval)
+        idle = latest is None or self._idle_start(latest.done_high, cycle)
+        if truncated or previous is None:
+            spaced = latest is not None and latest.in_rule
+        else:
+            spaced = latest.in_rule and \
+                cycle - previous.seal_push >= max(interval, previous.interval)
         in_rule = self.sink.kind == "always" and (idle or spaced)
         # While group ends keep the rule's spacing, no stage falls behind, so
         # a group is done within the idle latency of its own group end.
-        start = cycle if in_rule or previous is None else \
-            max(cycle, previous.done_high)
+        start = cycle if in_rule or latest is None else \
+            max(cycle, latest.done_high)
         done = self.sink.finish(start, build, config)
         self.groups.append(GroupTiming(
             seal_push=cycle, seal_low=low, freed_low=low + build.bins,
             done_high=done, in_rule=in_rule, interval=interval,
-            config=config))
+            config=config, truncated=truncated))
         self.open_early = 0
 
         # The next group fills the bank that the group before this one held

@@ -272,7 +272,7 @@ class HeadIngress:
             self._status(cycle, 0, 0)
 
     def _abort(self, cycle, cause):
-        self.fifo.add(cycle, True, self.config)
+        self.fifo.add(cycle, True, self.config, truncated=cause == TRUNCATED)
         self.groups.append(self._descriptor(cycle, True, True, cause, False))
         self.open = None
         self._error(cycle, cause)

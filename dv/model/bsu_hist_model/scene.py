@@ -34,6 +34,8 @@ class HistScene:
     settle: int = 0
     # (epoch, head, cycle) where an overflow may have happened from
     bands: list = field(default_factory=list)
+    # (epoch, head, frame) of frames published right before the next one
+    unpolled: list = field(default_factory=list)
 
     def sink(self, head, epoch):
         if self.sinks is None:
@@ -74,6 +76,8 @@ def write_scene(scene, folder):
         control.append(f"reset {cycle} {length}")
     if scene.latency:
         control.append(f"latency {scene.latency_limit}")
+    for epoch, head, frame in scene.unpolled:
+        control.append(f"unpolled {epoch} {head} {frame}")
     _write_lines(os.path.join(folder, "control.txt"), control)
 
 
@@ -131,6 +135,8 @@ def read_scene(folder):
         elif row[0] == "latency":
             scene.latency = True
             scene.latency_limit = int(row[1])
+        elif row[0] == "unpolled":
+            scene.unpolled.append(tuple(int(value) for value in row[1:4]))
 
     scene.expect, scene.stats, scene.errors = [], [], []
     for head in range(build.num_heads):

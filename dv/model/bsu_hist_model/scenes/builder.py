@@ -182,6 +182,8 @@ class SceneBuilder:
         self.idle_groups = False
         # IRQ_ENABLE bits for an interrupt wait before the final reads
         self.irq_bits = 0
+        # (epoch, head, frame) of frames that no poll can read
+        self.unpolled = []
         self.new_epoch()
 
     def new_epoch(self, sink="always"):
@@ -305,12 +307,18 @@ class SceneBuilder:
     def idle(self, head, cycles):
         self.streams[head].wait(cycles)
 
+    def unpolled_frame(self, head, frame):
+        """Frame of the current epoch that the next frame follows too
+        closely to be polled."""
+        self.unpolled.append((len(self.epochs) - 1, head, frame))
+
     def scene(self, reads=True):
         epochs = [Epoch([stream.beats for stream in streams], apb.accesses)
                   for streams, apb in self.epochs]
         scene = HistScene(self.name, self.build, epochs,
                           sinks=[list(s) for s in self.sinks],
-                          resets=list(self.resets), latency=self.latency)
+                          resets=list(self.resets), latency=self.latency,
+                          unpolled=list(self.unpolled))
         run_scene(scene)
         if reads:
             self._final_reads(scene)
