@@ -1,6 +1,6 @@
 """Scene catalogue."""
 
-from . import directed, framing, physical, randomized, rate, review
+from . import cut, directed, framing, physical, randomized, rate, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -27,6 +27,9 @@ SCENES = {
     "review_hr3": review.build_review_hr3,
     "review_hr4": review.build_review_hr4,
     "review_hr5": review.build_review_hr5,
+    "cut_reference": cut.build_cut_reference,
+    "cut_dense": cut.build_cut_dense,
+    "cut_shots": cut.build_cut_shots,
 }
 
 
