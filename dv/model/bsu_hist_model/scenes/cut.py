@@ -72,13 +72,16 @@ def build_cut_reference(build, seed):
     builder.setup(0, config)
     rng = builder.rng
 
+    # Complete frame
     full_frame(builder, 0, config, density=0.9, surface=False)
 
+    # Six shots, 10 cycles after its group end
     builder.idle(0, 9)
     builder.unpolled_frame(0, 0)
     open_shots(builder, 0, dense_shots(rng, build, 6, 0.9, surface=False),
                frame_start=True)
 
+    # Cutting frame, whole
     full_frame(builder, 0, config, density=0.9, surface=False)
     return builder.scene()
 
@@ -91,11 +94,12 @@ def build_cut_dense(build, seed):
     rng = builder.rng
     stream = builder.streams[0]
 
+    # Four shots
     builder.group(0, dense_shots(rng, build, 4), frame_start=True,
                   line_end=True, spaced=False)
 
-    # Start B so that the group end of C lands no earlier than the rule
-    # allows after the group end of A.
+    # The cut frame starts late enough that the group end of the frame after
+    # it keeps the rule, which needs a few cycles at the default build.
     tail = 4 + 100 + 30 * build.group - 1
     builder.idle(0, max(0, group_interval(build, config) - tail - 1))
     builder.unpolled_frame(0, 0)
@@ -103,6 +107,7 @@ def build_cut_dense(build, seed):
     for lane in range(4):
         stream.add(hit_word(lane, 60 + 40 * lane), 0)
 
+    # Thirty shots, 100 cycles after the last hit
     builder.idle(0, 99)
     builder.group(0, dense_shots(rng, build, 30), frame_start=True,
                   line_end=True, spaced=False)
@@ -121,7 +126,7 @@ def build_cut_shots(build, seed):
     full_frame(builder, 0, config)
     frames += 1
 
-    # Cut in group 0; the frame before publishes right before the cut one
+    # Cuts in group 0, each published right behind the frame before it
     for count in range(CUT_GROUP_SHOTS + 1):
         builder.unpolled_frame(0, frames - 1)
         open_shots(builder, 0, dense_shots(rng, build, count),
@@ -129,7 +134,7 @@ def build_cut_shots(build, seed):
         full_frame(builder, 0, config)
         frames += 2
 
-    # Cut in group 1, after group 0 has been sealed
+    # Cuts in group 1, after group 0 is sealed
     for count in range(CUT_GROUP_SHOTS + 1):
         builder.group(0, dense_shots(rng, build, rule_shots(build, config)),
                       frame_start=True, spaced=False)
