@@ -6,7 +6,7 @@ from bsu_model.model import beat_cycles
 
 from bsu_hist_model.build import Build
 from bsu_hist_model.config import Config
-from bsu_hist_model.fifo import group_interval
+from bsu_hist_model.fifo import FifoBounds, Sink, group_interval
 from bsu_hist_model.ingress import FRAME_START, GROUP_END
 from bsu_hist_model.regs import TRUNCATED
 from bsu_hist_model.scene import read_scene, write_scene
@@ -66,6 +66,26 @@ def check_rule(scene):
     assert ends
     for before, after in zip(ends, ends[1:]):
         assert after - before >= interval
+
+
+def test_truncation_is_no_group_end_for_the_rule():
+    config = Config.reset(DEFAULT).with_(cols=DEFAULT.group, rows=1)
+    interval = group_interval(DEFAULT, config)
+    fifo = FifoBounds(DEFAULT, Sink())
+    fifo.add(100, True, config)
+    for cycle in range(110, 180):
+        fifo.add(cycle, False)
+
+    # The cutting frame start finds room, and so do the hits after it
+    assert fifo.room(180, True, config, extra=1)
+    fifo.add(180, True, config, truncated=True)
+    for cycle in range(181, 260):
+        assert fifo.room(cycle, False, config)
+        fifo.add(cycle, False)
+
+    # The next group end is spaced from the one before the cut
+    assert fifo.guaranteed(100 + interval, config, True)
+    assert not fifo.guaranteed(100 + interval - 1, config, True)
 
 
 @pytest.mark.parametrize("build", BUILDS, ids=lambda b: b.tag())
