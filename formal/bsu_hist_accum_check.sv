@@ -151,18 +151,14 @@ module bsu_hist_accum_check
     end
   end
 
-  // Cycles since a discard seal without a pop
-  logic [2:0] since_discard_q;
+  // Discard seal in the last cycle
+  logic discarded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_discard_q <= '0;
-    end else if (discard_seal) begin
-      since_discard_q <= 3'd1;
-    end else if (entry_pop) begin
-      since_discard_q <= '0;
-    end else if (since_discard_q != '0 && since_discard_q != '1) begin
-      since_discard_q <= since_discard_q + 1'b1;
+      discarded_q <= 1'b0;
+    end else begin
+      discarded_q <= discard_seal;
     end
   end
 
@@ -236,9 +232,7 @@ module bsu_hist_accum_check
       if (freed_q[0]) a_freed_zero_0 : assert (value[0] == '0);
       if (freed_q[1]) a_freed_zero_1 : assert (value[1] == '0);
       a_queue_room : assert (!(seal && 32'(queue_level_q) == DEPTH && !queue_pop));
-      if (since_discard_q > 3'd3 && entry_valid_i && !entry_i.seal) begin
-        a_discard_hand_back : assert (entry_pop);
-      end
+      if (discarded_q && entry_valid_i && !entry_i.seal) a_discard_hand_back : assert (entry_pop);
 
       if (word_valid) begin
         a_stream_of_sealed : assert (queue_level_q != '0);
@@ -262,22 +256,17 @@ module bsu_hist_accum_check
   // Induction helpers
   // These tie the checker's queue and counts to the banks, the hit pipeline and the
   // stream in every reachable state, so that a short k-induction closes.
-  localparam logic [2:0] BANK_FREE = 3'd0;
-  localparam logic [2:0] BANK_FILL = 3'd1;
-  localparam logic [2:0] BANK_DRAIN = 3'd2;
-  localparam logic [2:0] BANK_SEALED = 3'd3;
-  localparam logic [2:0] BANK_SCANNING = 3'd4;
+  localparam logic [1:0] BANK_FREE = 2'd0;
+  localparam logic [1:0] BANK_FILL = 2'd1;
+  localparam logic [1:0] BANK_SEALED = 2'd2;
+  localparam logic [1:0] BANK_SCANNING = 2'd3;
   localparam logic [ADDR_W-1:0] LAST_BIN = ADDR_W'(BINS - 1);
 
   function automatic logic [HCOUNT_W-1:0] bump(logic [HCOUNT_W-1:0] count, logic hit);
     return (hit && count != COUNT_MAX) ? count + 1'b1 : count;
   endfunction
 
-  function automatic logic filling(logic [2:0] state);
-    return state == BANK_FILL || state == BANK_DRAIN;
-  endfunction
-
-  function automatic logic holding(logic [2:0] state);
+  function automatic logic holding(logic [1:0] state);
     return state == BANK_SEALED || state == BANK_SCANNING;
   endfunction
 
@@ -285,7 +274,7 @@ module bsu_hist_accum_check
   logic                     ending;
   logic                     scan_bank;
   logic                     fill_bank;
-  logic [1:0][         2:0] state;
+  logic [1:0][         1:0] state;
   logic [1:0]               pending1;
   logic [1:0]               pending2;
   logic [1:0][HCOUNT_W-1:0] settled;
@@ -319,7 +308,7 @@ module bsu_hist_accum_check
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      state[b] = 3'(u_accum.state_q[b]);
+      state[b] = 2'(u_accum.state_q[b]);
       pending1[b] = u_accum.hit1_q && u_accum.bank1_q == 1'(b) && u_accum.bin1_q == watch_addr &&
                     32'(u_accum.lane1_q) == 32'(watch_lane_i);
       pending2[b] = u_accum.hit2_q && u_accum.bank2_q == 1'(b) && u_accum.bin2_q == watch_addr &&
@@ -337,13 +326,13 @@ module bsu_hist_accum_check
       h_kept : assert (kept <= (LEVEL_W + 1)'(2));
       if (kept == '0) begin
         h_states_0 :
-        assert (fill_bank == scan_bank && filling(state[scan_bank]) &&
+        assert (fill_bank == scan_bank && state[scan_bank] == BANK_FILL &&
                              state[!scan_bank] == BANK_FREE);
       end
       if (kept == (LEVEL_W + 1)'(1)) begin
         h_states_1 :
         assert (fill_bank != scan_bank && holding(state[scan_bank]) &&
-                             filling(state[!scan_bank]));
+                             state[!scan_bank] == BANK_FILL);
       end
       if (kept == (LEVEL_W + 1)'(2)) begin
         h_states_2 :
@@ -351,27 +340,13 @@ module bsu_hist_accum_check
                              state[!scan_bank] == BANK_SEALED);
       end
       if (state[fill_bank] != BANK_FILL) h_open_idle : assert (open_count_q == '0);
-      h_drain_fill : assert (state[!fill_bank] != BANK_DRAIN);
-
-      // A discard group's bank, from its seal until the next pop
-      if (state[fill_bank] == BANK_DRAIN) begin
-        h_drain_recent : assert (since_discard_q != '0 && since_discard_q <= 3'd3);
-        if (since_discard_q >= 3'd2) begin
-          h_drain_read : assert (!(u_accum.hit1_q && u_accum.bank1_q == fill_bank));
-        end
-        if (since_discard_q == 3'd3) begin
-          h_drain_write : assert (!(u_accum.hit2_q && u_accum.bank2_q == fill_bank));
-        end
-      end
-      if (since_discard_q != '0) begin
-        h_since_open : assert (open_count_q == '0 && filling(state[fill_bank]));
-        if (since_discard_q >= 3'd4) h_since_fill : assert (state[fill_bank] == BANK_FILL);
-        if (state[fill_bank] == BANK_FILL) begin
-          h_since_idle :
-          assert (!(u_accum.hit1_q && u_accum.bank1_q == fill_bank) &&
-                                !(u_accum.hit2_q && u_accum.bank2_q == fill_bank) &&
-                                !(u_accum.hit3_q && u_accum.bank3_q == fill_bank));
-        end
+      if (discarded_q) begin
+        h_discarded :
+        assert (state[fill_bank] == BANK_FILL && open_count_q == '0 &&
+                              u_accum.live_q[fill_bank] == '0 &&
+                              !(u_accum.hit1_q && u_accum.bank1_q == fill_bank) &&
+                              !(u_accum.hit2_q && u_accum.bank2_q == fill_bank) &&
+                              !(u_accum.hit3_q && u_accum.bank3_q == fill_bank));
       end
 
       // Stream pipeline
@@ -400,13 +375,11 @@ module bsu_hist_accum_check
       // Hit pipeline
       if (u_accum.hit1_q) begin
         h_hit1_bank :
-        assert (state[u_accum.bank1_q] == BANK_FILL || state[u_accum.bank1_q] == BANK_DRAIN ||
-                state[u_accum.bank1_q] == BANK_SEALED);
+        assert (state[u_accum.bank1_q] == BANK_FILL || state[u_accum.bank1_q] == BANK_SEALED);
       end
       if (u_accum.hit2_q) begin
         h_hit2_bank :
-        assert (state[u_accum.bank2_q] == BANK_FILL || state[u_accum.bank2_q] == BANK_DRAIN ||
-                state[u_accum.bank2_q] == BANK_SEALED);
+        assert (state[u_accum.bank2_q] == BANK_FILL || state[u_accum.bank2_q] == BANK_SEALED);
       end
       if (u_accum.hit2_q && u_accum.bin2_q == watch_addr) begin
         h_count2 : assert (watch_count2 == value[u_accum.bank2_q]);

@@ -2,9 +2,9 @@
 // each word. Hits go into the fill bank as a three-stage read-modify-write, one a cycle,
 // and a hit to a word still in flight takes the pipeline's copy. A live bit per word in
 // flops makes a word read as zero until its first hit, so a bank is cleared in one cycle:
-// after the scan has read it, or for a discard group as soon as its last hit has landed.
-// Every sealed group, discard groups included, waits in a queue and goes to the scan in
-// seal order, a discard group as one empty word.
+// after the scan has read it, or at the seal of a discard group, and the next group fills
+// it at once. Every sealed group waits in a queue and goes to the scan in seal order, a
+// discard group as one empty word.
 
 `include "bsu_assert.svh"
 
@@ -44,10 +44,9 @@ module bsu_hist_accum
 
   typedef logic [GROUP-1:0][HCOUNT_W-1:0] word_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     BANK_FREE,
     BANK_FILL,
-    BANK_DRAIN,
     BANK_SEALED,
     BANK_SCANNING
   } bank_state_e;
@@ -65,7 +64,6 @@ module bsu_hist_accum
   logic                      fill_bank_q;
   logic                      fill_bank_d;
   logic                      scan_bank_q;
-  logic        [        1:0] landing;
   logic        [        1:0] bank_clear;
   logic        [   BINS-1:0] live_q         [2];
 
@@ -136,14 +134,12 @@ module bsu_hist_accum
 
   // Bank states
   // Fill alternates between the banks for kept groups, so the scan takes their banks in the
-  // same order. A discard group leaves the fill bank where it is, to be cleared and filled again.
+  // same order. A discard group leaves the fill bank where it is, cleared for the next group.
   assign fill_bank_d  = keep_seal ? !fill_bank_q : fill_bank_q;
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      landing[b] = (hit1_q && bank1_q == 1'(b)) || (hit2_q && bank2_q == 1'(b));
-      bank_clear[b] = (state_q[b] == BANK_DRAIN && !landing[b]) ||
-                      (scan_end && scan_bank_q == 1'(b));
+      bank_clear[b] = (discard_seal && fill_bank_q == 1'(b)) || (scan_end && scan_bank_q == 1'(b));
     end
   end
 
@@ -156,10 +152,6 @@ module bsu_hist_accum
         end
         BANK_FILL: begin
           if (keep_seal) state_d[b] = BANK_SEALED;
-          else if (discard_seal) state_d[b] = BANK_DRAIN;
-        end
-        BANK_DRAIN: begin
-          if (!landing[b]) state_d[b] = BANK_FILL;
         end
         BANK_SEALED: begin
           if (stream_start && scan_bank_q == 1'(b)) state_d[b] = BANK_SCANNING;
@@ -167,7 +159,6 @@ module bsu_hist_accum
         BANK_SCANNING: begin
           if (scan_end) state_d[b] = (fill_bank_d == 1'(b)) ? BANK_FILL : BANK_FREE;
         end
-        default: state_d[b] = BANK_FREE;
       endcase
     end
   end
@@ -186,8 +177,8 @@ module bsu_hist_accum
   end
 
   // Live bits
-  // The clear never meets a hit write of its bank, because a bank is cleared only after
-  // its scan or once its landing hits are written.
+  // A clear wins over a hit write of the same cycle, which can only be a write of the
+  // discard group being sealed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '{default: '0};
@@ -221,15 +212,17 @@ module bsu_hist_accum
   assign queue_pop = out_valid_q && out_last_q;
 
   // Hit pipeline control
+  // A discard seal drops its group's hits still in the pipeline, so that none of them is
+  // written or forwarded into the next group, which fills the bank from the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit1_q <= 1'b0;
       hit2_q <= 1'b0;
       hit3_q <= 1'b0;
     end else begin
-      hit1_q <= hit_read;
-      hit2_q <= hit1_q;
-      hit3_q <= hit2_q;
+      hit1_q <= hit_read && !discard_seal;
+      hit2_q <= hit1_q && !(discard_seal && bank1_q == fill_bank_q);
+      hit3_q <= hit2_q && !(discard_seal && bank2_q == fill_bank_q);
     end
   end
 
@@ -366,31 +359,21 @@ module bsu_hist_accum
               clk_i, rst_ni)
 
   // Ownership
-  // A bank is accumulated only in fill and sealed, drained of its landing hits only as the
-  // fill bank, and only the scan touches it in scanning.
-  `BSU_ASSERT(
-      a_one_fill_bank,
-      !(state_q[0] inside {BANK_FILL, BANK_DRAIN} && state_q[1] inside {BANK_FILL, BANK_DRAIN}),
-      clk_i, rst_ni)
+  // A bank is accumulated only in fill and sealed, and only the scan touches it in scanning.
+  `BSU_ASSERT(a_one_fill_bank, !(state_q[0] == BANK_FILL && state_q[1] == BANK_FILL), clk_i, rst_ni)
   `BSU_ASSERT(a_one_scan_bank, !(state_q[0] == BANK_SCANNING && state_q[1] == BANK_SCANNING),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_drain_in_fill_bank, state_q[!fill_bank_q] != BANK_DRAIN, clk_i, rst_ni)
-  `BSU_ASSERT(a_hit_read_outside_scan,
-              hit1_q |-> state_q[bank1_q] inside {BANK_FILL, BANK_DRAIN, BANK_SEALED}, clk_i,
+  `BSU_ASSERT(a_discard_in_fill_bank, discard_seal |-> state_q[fill_bank_q] == BANK_FILL, clk_i,
               rst_ni)
+  `BSU_ASSERT(a_hit_read_outside_scan, hit1_q |-> state_q[bank1_q] inside {BANK_FILL, BANK_SEALED},
+              clk_i, rst_ni)
   `BSU_ASSERT(a_hit_write_outside_scan,
-              hit2_q |-> state_q[bank2_q] inside {BANK_FILL, BANK_DRAIN, BANK_SEALED}, clk_i,
-              rst_ni)
+              hit2_q |-> state_q[bank2_q] inside {BANK_FILL, BANK_SEALED}, clk_i, rst_ni)
   `BSU_ASSERT(a_stream_owns_bank, (reading_q || data_q) |-> state_q[scan_bank_q] == BANK_SCANNING,
               clk_i, rst_ni)
   `BSU_ASSERT(a_start_on_sealed, stream_start |-> state_q[scan_bank_q] == BANK_SEALED, clk_i,
               rst_ni)
   `BSU_ASSERT(a_fill_scan_apart, !(hit2_q && reading_q && bank2_q == scan_bank_q), clk_i, rst_ni)
-  for (genvar b = 0; b < 2; b++) begin : g_clear_check
-    `BSU_ASSERT(a_clear_without_write, !(bank_clear[b] && hit2_q && bank2_q == 1'(b)), clk_i,
-                rst_ni)
-  end
-
   // Stream shape
   `BSU_ASSERT(a_desc_stable, (word_valid_o && !word_first_o) |-> $stable(word_desc_o), clk_i,
               rst_ni)
@@ -539,11 +522,7 @@ module bsu_hist_accum
   `BSU_COVER(c_hit_after_seal, $past(seal) && hit_read, clk_i, rst_ni)
   `BSU_COVER(c_wait_for_bank, entry_valid_i && !pop, clk_i, rst_ni)
   `BSU_COVER(c_stream_after_stream, stream_start && $past(scan_end, 2), clk_i, rst_ni)
-  logic fill_draining;
-
-  assign fill_draining = (state_q[fill_bank_q] == BANK_DRAIN);
-
-  `BSU_COVER(c_fill_after_drain, hit_read && $past(fill_draining), clk_i, rst_ni)
+  `BSU_COVER(c_fill_after_discard, hit_read && $past(discard_seal), clk_i, rst_ni)
   `BSU_COVER(c_discard_before_sealed, discard_start && state_q[scan_bank_q] == BANK_SEALED, clk_i,
              rst_ni)
   `BSU_COVER(c_seal_waits_for_queue,

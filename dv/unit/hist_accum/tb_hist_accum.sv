@@ -12,8 +12,6 @@ module tb_hist_accum;
   // First word at most this many cycles after the seal, the previous last word or scan ready
   localparam int unsigned START_LATENCY = 8;
   localparam int unsigned STALL_LIMIT = 16 * BINS + 1000;
-  // Cycles after a discard seal in which the accumulator may hold pops back
-  localparam int unsigned DRAIN_LIMIT = 3;
   // Places of the hit FIFO that a beat needs, one being kept for an abort
   localparam int unsigned BEAT_ROOM = 2;
   // Scan of a kept group after its last word, and of a discard group after its word
@@ -325,7 +323,7 @@ module tb_hist_accum;
     end
     popped = fifo.pop_front();
     progress_cycle = cycle;
-    if (discard_sealed && cycle - discard_seal_cycle <= DRAIN_LIMIT + 1 && popped.entry.hit) begin
+    if (discard_sealed && cycle - discard_seal_cycle == 1 && popped.entry.hit) begin
       discard_refills++;
       if (discard_hit_valid && int'(popped.entry.bin) == discard_hit_bin) same_word_after_discard++;
     end
@@ -402,12 +400,11 @@ module tb_hist_accum;
       end
 
       // Pops, taken up again as soon as a stream has freed its bank. Only kept groups hold
-      // a bank, and a discard group holds its bank back for a few cycles only.
+      // a bank, and the group after a discard group fills its bank from the next cycle.
       outstanding = kept_sealed - kept_completed;
       if (outstanding > 2) fail($sformatf("%0d banks sealed", outstanding));
-      may_wait = (discard_sealed && cycle - discard_seal_cycle <= DRAIN_LIMIT) ||
-                 (entry_valid && fifo.size() > 0 && fifo[0].entry.seal &&
-                  queued >= GROUP_QUEUE_DEPTH);
+      may_wait = entry_valid && fifo.size() > 0 && fifo[0].entry.seal &&
+                 queued >= GROUP_QUEUE_DEPTH;
       if (entry_valid && !entry_pop && fifo.size() > 0 && fifo[0].entry.seal &&
           queued >= GROUP_QUEUE_DEPTH) begin
         queue_waits++;
@@ -833,6 +830,20 @@ module tb_hist_accum;
       pace_cut(10, shots * GROUP + $urandom_range(GROUP, 1), 9, 0, PACE_SHOTS, 9);
     end
     run_timed("cut at every shot count");
+
+    // Cuts with a hit on every beat and no idle cycle, one or two between group ends,
+    // so that a cycle lost at a cut would add up in the FIFO
+    scene_time = 0;
+    pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 10, 1'b1);
+    for (int unsigned cut = 0; cut < 40; cut++) begin
+      if (cut % 2 == 1) begin
+        automatic group_c first = open_group(1'b1);
+        pace_beats(first, $urandom_range(2 * GROUP, 1), 10, 1'b0);
+        pace_abort(first);
+      end
+      pace_cut(0, $urandom_range(2 * GROUP, 1), 10, 0, PACE_SHOTS, 10);
+    end
+    run_timed("cuts without idle cycles");
 
     // Resets in the middle of traffic, each followed by an entry in the first cycle
     // after the release

@@ -527,15 +527,20 @@ module tb_hist_lane;
     end
     send_group(0);
 
-    // Discard group, which skips the lanes whatever its counts
+    // Counts over N, which the lanes clamp although the ingress never seals them
     base_group(5, ECHOES);
-    discard = 1'b1;
-    shots   = 100;
+    shots = 100;
     for (int l = 0; l < GROUP; l++) begin
       hist[l][12+l] = 80;
       hist[l][13+l] = 90 + l;
       hist[l][60]   = 255;
     end
+    send_group(1);
+
+    // Discard group, which skips the lanes
+    base_group(5, ECHOES);
+    discard = 1'b1;
+    for (int l = 0; l < GROUP; l++) hist[l][20] = 200;
     send_group(1);
 
     // Window A at the shortest windows, right after a group whose threshold would reject it
