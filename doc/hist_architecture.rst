@@ -59,13 +59,37 @@ because the macros' clock-to-output at the slow corner leaves no room for an
 adder behind it, and a hit to a word that is still in flight takes the
 forwarded count instead of the RAM's read-during-write value.
 
-A seal hands the filling bank to the scan and takes the other bank as soon as
-it is free. The scan then reads the sealed bank one word per cycle in bin
-order, and the accumulator writes each word back as zero right behind the
-read. A bank is therefore clear when it is freed, and discard groups are
-cleared the same way. After reset one sweep clears both banks before
-``tready`` rises. The bank states (free, filling, sealed, scanning) are the
-ownership logic that the proofs cover.
+Each word also has a live bit, ``BINS`` flops per bank, which is cleared for the
+whole bank in one cycle. A word whose live bit is clear reads as zero, both to
+a hit and to the scan, whatever the RAM holds. A hit therefore writes the whole
+word back and sets the live bit, so the other lanes of a word that was not live
+are written as zero. The live bit is read in the cycle of the RAM read and
+registered beside its data, so it only gates the registered read data. Reset
+clears the live bits, and ``tready`` rises right after reset without a sweep of
+the RAMs.
+
+A seal of a kept group hands the filling bank to the scan and takes the other
+bank as soon as it is free. The scan then reads the sealed bank one word per
+cycle in bin order, and the bank's live bits are cleared after its last word.
+The bank states (free, fill, sealed, scanning) are the ownership logic that
+the proofs cover.
+
+A discard group does not hold a bank at all. Its seal clears the live bits of
+the fill bank in the same cycle and drops the group's hits that are still in
+the read-modify-write pipeline, so none of them is written or forwarded later.
+The same bank then fills with the next group from the next cycle, and no cycle
+of the hit FIFO is lost. For example, when a frame is cut after six shots and
+the next frame starts in the following cycle, the next frame's first hit is
+taken as it arrives, even while the scan is still busy with the group sealed
+before the cut.
+
+Every seal, kept or discard, also queues its descriptor in the group queue,
+which holds ``GROUP_QUEUE_DEPTH`` (4) groups. The queue sends the groups to
+the scan in seal order. A kept group streams its bank with its descriptor on
+every word, and a discard group is a single empty word with first and last
+set. Because at most two kept groups hold banks, at least two discard groups
+can always wait in the queue. A seal that finds the queue full waits at the
+head of the hit FIFO.
 
 Scan
 ----
@@ -89,6 +113,10 @@ weakest.
 After the last bin the scan feeds W more empty bins, so a run that is still
 open at the end of the histogram closes, and then hands the lists over to the
 echo stage as a stream of items, one per echo or one per pixel without echoes.
+
+A discard group arrives as one word and skips the lanes. Their lists are empty
+after the previous group's hand-over, so the scan sends one empty item per
+pixel at once, and the echo stage drops them.
 
 Echo stage
 ----------

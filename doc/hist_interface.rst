@@ -326,11 +326,10 @@ Aborted frames
 
 A group is sealed by its accepted group end. When a frame aborts, its groups
 already sealed are finished and sent as usual, and the open group (possibly
-without any beat yet) is sealed as a discard group: the hits it has accepted
-still land in its histogram, which is cleared as usual, and it sends nothing.
-Downstream therefore sees a frame cut short after its last sealed group. The
-suppressor counts this as its own head error. The aborted frame publishes its
-statistics with its cause (see Statistics).
+without any beat yet) is sealed as a discard group. Its histogram is cleared
+at the seal, and it sends nothing. Downstream therefore sees a frame cut short
+after its last sealed group. The suppressor counts this as its own head error.
+The aborted frame publishes its statistics with its cause (see Statistics).
 
 Histogram and pile-up correction
 --------------------------------
@@ -494,6 +493,16 @@ the hit FIFO. At the reference head with ``PIXEL_GAP = 58``, ``W = 8`` and
      - 1875
      - 1160
      - 1856
+
+Only accepted group ends count, so the open group of an aborted frame does
+not. Its discard group gives its bank back at the seal and takes the scan for
+about ``GROUP`` cycles. When one or two frames are cut between two group ends,
+the frame that follows therefore keeps up as long as its group ends keep the
+rule, counted from the last group end before the cuts. For example, at
+``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the interval is 928
+cycles. When a frame ends its last group at cycle 0, the next frame is cut at
+any point, and a third frame starts right after the cut, the third frame comes
+out whole if its first group end comes at cycle 928 or later.
 
 A head that breaks the rule for long enough fills its hit FIFO, which is a
 counted overflow.
@@ -738,12 +747,11 @@ Reset
 ``rst_ni`` low resets all control state at once, with every head and the
 register file. Configuration returns to its reset values, frames in progress
 are lost without statistics, and queued hits and beats are discarded. SRAM
-contents are not reset, so after the reset is released each head clears both
-of its histogram banks with one sweep of ``BINS`` cycles.
+contents are not reset, but every histogram word reads as zero until its first
+hit after reset, so no clear sweep is needed.
 
 While the block is in reset, and until the second rising clock edge after
 ``rst_ni`` rises, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o`` and
 ``irq_o`` are low. In the first cycle after that, an APB access starts
-normally. ``s_axis_tready_o`` stays low through the clear sweep and rises at
-most ``BINS + 8`` cycles after reset release. Each head then waits for a frame
-start with ``ENABLE`` set.
+normally, and ``s_axis_tready_o`` rises one cycle later. Each head then waits
+for a frame start with ``ENABLE`` set.
