@@ -154,7 +154,6 @@ module tb_hist_accum;
   group_c      current;
   int unsigned last_seal_cycle;
   int unsigned last_word_cycle;
-  int unsigned release_cycle;
   logic        release_seen;
   int unsigned progress_cycle;
 
@@ -374,7 +373,6 @@ module tb_hist_accum;
   always @(posedge clk) begin
     if (!rst_n) begin
       monitor_reset();
-      release_cycle = cycle + 1;
     end else begin
       int unsigned outstanding;
       int unsigned queued;
@@ -759,7 +757,6 @@ module tb_hist_accum;
   initial begin
     void'($urandom(SEED));
     monitor_reset();
-    release_cycle  = 0;
     progress_cycle = 0;
 
     // Entries wait from the first cycle after reset
