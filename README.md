@@ -74,7 +74,9 @@ The specification is `doc/interface.rst`, the design is explained in
   touched; hits beyond the histogram, second hits of a lane in one shot and bad
   lanes discarded and counted.
 - Two histogram banks per head in two-port SRAM, one hit per cycle with
-  forwarding, cleared behind the scan.
+  forwarding, each word with a live bit in flops, so a bank is cleared in one
+  cycle after its scan, or at the seal of a discard group, whose bank the next
+  group fills at once.
 - Coates pile-up correction from a generated 256-entry log table, telescoped
   window sums, ambient from a blind zone, threshold with raw-count and
   survival guards, runs with width and pile-up flag, and an echo list of at
@@ -209,7 +211,7 @@ so they are reported as measured.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 118 of 118 runs pass (59 scene runs at ten builds x 2 simulators) | `make test` |
+| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 134 of 136 runs pass (68 scene runs at ten builds x 2 simulators), the cut scenes included; `errors` at GROUP 8 fails in both simulators on a missed statistics poll, a listed known issue | `make test` |
 | unit testbenches of the accumulator and the lane, both simulators | every run | 16 of 16 pass (5 and 3 builds) | `make test` |
 | register-header test through DPI, both simulators | every run | 6 of 6 pass (3 builds) | `make test` |
 | latency after a group end, idle engine (specification: `BINS + W + GROUP x max(PIXEL_GAP, ECHO_LIMIT) + 64`) | within the bound | 561 of 628 cycles (`hand_worked`), 560 of 628 (`empty_pixels`), 1,415 of 1,508 at `PIXEL_GAP` 58 (`pixel_gap`) | `make test` |
@@ -218,11 +220,11 @@ so they are reported as measured.
 | true surface echoes reported within one bin of their range | none set | 53.3 % of 2,230 (reference model on physical scenes) | `make quality-hist` |
 | false echoes per pixel | none set | 0.038 over 3,072 pixels (reference model) | `make quality-hist` |
 | second echoes recovered behind a piled-up first, with / without the correction | none set | 54.8 % / 0.7 % of 1,024 (reference model; the uncorrected variant exists in the model only) | `make quality-hist` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.415 ns with ideal clocks and no repair; +0.033 ns by the layout estimate | `make synth-hist` |
-| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 201,178 cells (42,403 registers), 5.93 mm2 | `make synth-hist` |
-| line and branch coverage of every engine file | at least 90 % each | 99.5 % of lines (1,096 of 1,101) and 99.8 % of branches (487 of 488) in total; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 91.7 % of branches (`bsu_sram_2p.sv`), the packages hold no statement that runs (per file in `build/coverage/report/report.txt`) | `make coverage` |
-| mutants of the engine's draw killed by their tests | at most two waived | 26 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 2 survivors listed as known issues (M46, M57) | `make mutants` |
-| formal proofs at small sizes (GROUP 2, BINS 8): hit counting and bank ownership, descriptors through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.404 ns with ideal clocks and no repair; +0.100 ns by the layout estimate | `make synth-hist` |
+| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 216,176 cells (44,883 registers, 2,048 of them live bits of the banks), 6.17 mm2 | `make synth-hist` |
+| line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,124 of 1,129) and 99.8 % of branches (495 of 496) in total; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs (per file in `build/coverage/report/report.txt`); merged from the engine's top-level runs at nine of its ten builds and both unit testbenches | `python3 dv/coverage.py` |
+| mutants of the engine's draw killed by their tests | at most two waived | 25 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 2 survivors listed as known issues (M46, M57); M43's line left the accumulator with the zero write behind the scan, and its row stays as a record | `make mutants` |
+| formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
 for bit on every regression scene. The engine has not been laid out yet, and
@@ -293,6 +295,10 @@ For the histogram engine:
 - The model cannot tell exactly which beat overflows the hit FIFO, so the
   overflow scenes compare the output as an in-order prefix and check the
   counters, and no RTL scene refuses a frame start for lack of room.
+- Scene `errors` at GROUP 8 fails in the testbench, not at the ports: an
+  aborted frame publishes its statistics about GROUP cycles after the frame
+  before it, so that frame's statistics are replaced before the scene polls
+  them. The scene needs that frame marked as unpolled.
 - Mutants M46 and M57 survive their tests. By reading both are equivalent at
   the ports, but neither has a proof or a test yet.
 - Raster order per head is checked by an assertion in every simulation; the
