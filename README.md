@@ -209,7 +209,7 @@ so they are reported as measured.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 118 of 118 runs pass (59 scene runs at ten builds x 2 simulators) | `make test` |
+| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 118 of 136 runs pass (68 scene runs at ten builds x 2 simulators); the 18 failing runs are the nine listed known issues of a frame cut by the next frame start, in both simulators | `make test` |
 | unit testbenches of the accumulator and the lane, both simulators | every run | 16 of 16 pass (5 and 3 builds) | `make test` |
 | register-header test through DPI, both simulators | every run | 6 of 6 pass (3 builds) | `make test` |
 | latency after a group end, idle engine (specification: `BINS + W + GROUP x max(PIXEL_GAP, ECHO_LIMIT) + 64`) | within the bound | 561 of 628 cycles (`hand_worked`), 560 of 628 (`empty_pixels`), 1,415 of 1,508 at `PIXEL_GAP` 58 (`pixel_gap`) | `make test` |
@@ -282,6 +282,10 @@ weakness, one line each with its reason. The main ones:
 
 For the histogram engine:
 
+- A frame cut by the next frame start costs the frame after it, even when
+  that frame keeps the rate rule. The valid frame overflows the hit FIFO
+  within about 70 cycles of its frame start and aborts with cause 6 (scenes
+  `cut_reference`, `cut_dense` and `cut_shots`, at every build they run at).
 - No system test chains `bsu_hist_top` into `bsu_top` yet, so the
   suppressor's records behind the engine are not checked against a chained
   model, and the retroreflector sweep is checked at the engine's output only.
