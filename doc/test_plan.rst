@@ -290,6 +290,10 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
    * - ``cov_early_wait_bound``
      - early work that waits within one cycle of its bound
      - see the table of wait bounds below
+   * - ``cov_short_wait_bound``
+     - early work of a head with a filling pixel FIFO that waits within one
+       cycle of its short bound
+     - ``burst_starve`` at two and four heads, engine unit test
    * - ``cg_egress_drop.x_head_kind.*``
      - ghost-first and whole-pixel drops of every head
      - ``ghost_drop`` at two heads (head 0) and at four heads on seeds 89 (head
@@ -378,7 +382,7 @@ frame, so its ``mid_frame`` and ``after_start`` bins are waived.
      - former unit test
    * - ``c_forced_step``
      - a sweep column forced by a waiting pixel or abort
-     - ``b2b_equal``, ``error_matrix``, ``random_multihead``
+     - former unit test (one head, R = 1, one echo)
    * - ``c_rewind``
      - an abort before row R, which hands back parity and slots
      - ``review_commit_rewind``, ``truncate_rows``, ``disable_on_beat``
