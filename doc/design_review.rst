@@ -225,7 +225,9 @@ Review of the RTL
 
 A later reading of the RTL against the specification worked the same kind of
 cases through the head front end, the register file, the window former and
-the scheduler, and confirmed each finding in simulation.
+the scheduler, and confirmed each finding in simulation. Rows RR-6 to RR-10
+came later from directed cases at the ports that keep the specification's rate
+rule, and each was confirmed in simulation before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -262,9 +264,9 @@ the scheduler, and confirmed each finding in simulation.
      - frame lost
      - A sweep may be raised in the cycle of a pixel write or of the previous
        sweep's grant, and the first column is read in the flush's setup cycle.
-     - Scene ``b2b_fastest`` and former unit builds with one head. Denser
-       frames at one head and ``P = 2`` (``b2b_equal``, ``b2b_wider``,
-       ``b2b_fastest_dense``) still overflow, listed as known issues.
+     - Scenes ``b2b_fastest``, ``b2b_equal``, ``b2b_wider`` and
+       ``b2b_fastest_dense`` at one head, and former unit builds with one
+       head (see also RR-6).
    * - RR-4
      - At three heads the RAM size is not a power of two. In simulation a
        reset that starts low gives the flops no falling edge, so the slot
@@ -284,6 +286,55 @@ the scheduler, and confirmed each finding in simulation.
        register-header test's event-cycle sweep. The frame start without room
        and the 7-pixel burst are not in the suite, because the model cannot
        predict which beat finds the FIFO full.
+   * - RR-6
+     - With one head at ``P = 2``, a frame wider than the one before, right
+       behind it, paid less than one sweep column per pixel, so each of its
+       row-0 pixels below the old width forced its own sweep a cycle late and
+       took three line-store slots. Engine bursts that filled the four-entry
+       step queue also cost slots that one head never wins back.
+     - frame lost
+     - A pixel of the next frame earns ``max(COLS_prev, COLS)``, a write
+       requests its next position's sweep at once, and the step queue holds
+       eight entries at one head.
+     - Scenes ``wider_16_40``, ``wider_16_32``, ``wider_16_64``,
+       ``wider_40_64`` and ``wider_16_40_half`` at one, two and four heads,
+       ``b2b_equal``, ``b2b_wider`` and ``b2b_fastest_dense`` at one head.
+   * - RR-7
+     - The scorer kept one end-of-frame token per head, so every frame end
+       held its head for the scorer's depth. Frames cut every 10 cycles piled
+       up until a frame start was refused, and after a flush the parked abort
+       markers left one per 12 cycles while the next frame waited.
+     - frame lost
+     - Tokens run down a side pipe as deep as the scorer, one per cycle.
+     - Scene ``cut_frames`` (600 cut frames) at one, two and four heads,
+       ``flush_cuts_3`` to ``flush_cuts_8``, formal ``commit_back`` with room
+       for 16 tokens.
+   * - RR-8
+     - During a flush at one head, each frame cut short cost the former four
+       cycles, because its abort waited out the cycle after a pixel write and
+       its frame-start pixel then waited behind the sweep request.
+     - frame lost
+     - An abort takes the sums of that cycle's write into its marker, and a
+       sweep raised at a grant leaves the next slot to the waiting pixel.
+     - Scenes ``flush_cuts_3``, ``flush_cuts_6``, ``flush_cuts_8`` and
+       ``flush_aborts_narrow`` at one head.
+   * - RR-9
+     - A head with bursts of three-echo pixels and weight 15 kept the engine
+       for up to 90 early cycles per turn, 22 pixel intervals of another head
+       at ``P = 4`` against a pixel FIFO of 8.
+     - frame lost
+     - Turns are counted in early cycles, and while a head's pixel FIFO holds
+       4 or more entries every other head's turn ends after 2 early cycles.
+     - Scenes ``burst_starve`` and ``burst_starve_equal`` at two and four
+       heads, engine unit builds with random FIFO levels, formal
+       ``sched_early_wait``.
+   * - RR-10
+     - The simulation checker of the commit had room for 7 frames in the
+       former, where the specification allows 10, and the egress order check
+       kept one entry per frame that sent no record.
+     - checker fault
+     - Both are sized by what the design can hold.
+     - Scenes ``flush_cuts_6``, ``flush_cuts_8`` and ``cut_run``.
 
 Histogram engine review
 -----------------------
@@ -292,6 +343,8 @@ The histogram engine's plan was reviewed before its design work by a reviewer
 who had no part in it and got the requirements, the suppressor's plan and the
 engine's plan. Every finding below was checked against the plan and the plan
 was changed before the specification was written.
+Row HR-6 came later from a directed case at the ports that keeps the rate
+rule, confirmed in simulation before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -334,12 +387,13 @@ was changed before the specification was written.
        with 150 hits queued) left the group unsealed, so the next frame's
        first group in that bank started from stale counts.
      - data corruption
-     - The open group is sealed as a discard group, scanned and cleared as
-       usual, and its lists are dropped. The lanes' shot bits clear at every
-       abort and frame start.
+     - The open group is sealed as a discard group. Its bank is cleared at
+       the seal and its hits still in flight are dropped, and its descriptor
+       passes the scan and the echo stage in order without lists. The lanes'
+       shot bits clear at every abort and frame start.
      - Scene ``review_hr3`` (an error in mid-group for every cause, each
-       followed by a clean frame checked bit for bit) and the accumulator's
-       unit test with discard groups.
+       followed by a clean frame checked bit for bit), the accumulator's
+       unit test with discard groups and formal ``hist_accum``.
    * - HR-4
      - With ``GROUP`` 8 and ``BINS`` 512, or ``GROUP`` 16 and ``BINS`` 1024,
        the scan takes longer than the reference head's group interval, so the
@@ -357,3 +411,18 @@ was changed before the specification was written.
        configuration from its seal.
      - Scene ``review_hr5`` (back-to-back cut frames with new configuration
        each while the previous frame's last group is scanned and sent).
+   * - HR-6
+     - A frame cut by the next frame start sealed its open group into a bank
+       that was cleared only by streaming it through the scan behind the group
+       before it. The next frame's first group had no bank for about a scan's
+       time, and its hits overflowed the 64-entry hit FIFO although its group
+       ends kept the rule.
+     - frame lost
+     - Each bank word has a live bit, and a word that is not live reads as
+       zero. A discard seal clears its bank's live bits at once and drops its
+       hits in flight, so the next group fills that bank from the next cycle.
+       The live bits also replace the zero write behind the scan and the
+       clear sweep after reset.
+     - Scenes ``cut_reference``, ``cut_dense`` and ``cut_shots`` at three
+       builds, the accumulator's unit test (40 cuts with a hit on every
+       beat) and formal ``hist_accum``.

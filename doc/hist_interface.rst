@@ -342,7 +342,7 @@ arithmetic per lane, with the configuration values committed for the group's
 frame. Bins ``b >= BINS`` have ``h[b] = 0``.
 
 Survival: ``n[0] = N`` and ``n[b+1] = max(n[b] - h[b], 0)``. In a sealed group
-the counts never exceed N, so the clamp only acts in discard groups.
+the counts never exceed N, so the clamp never acts at the ports.
 
 Log table: ``T(n) = round(2048 x log2 n) + 2048`` for n from 1 to 255, rounded
 half up, and ``T(0) = 0``. ``T`` is a 256-entry table of 15-bit values (for
