@@ -227,7 +227,8 @@ A later reading of the RTL against the specification worked the same kind of
 cases through the head front end, the register file, the window former and
 the scheduler, and confirmed each finding in simulation. Rows RR-6 to RR-10
 came later from directed cases at the ports that keep the specification's rate
-rule, and each was confirmed in simulation before its fix.
+rule, and each was confirmed in simulation before its fix. Row RR-11 came from
+a review of those fixes by a reviewer who had no part in them.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +336,16 @@ rule, and each was confirmed in simulation before its fix.
      - checker fault
      - Both are sized by what the design can hold.
      - Scenes ``flush_cuts_6``, ``flush_cuts_8`` and ``cut_run``.
+   * - RR-11
+     - A review of the fixes above worked one head at 75 % of the engine that
+       sends 8 four-echo pixels 2 cycles apart at R = 2. The specification
+       said that bursts of 8 pixels are absorbed whatever their echoes, but
+       about 20 pixels wait before the engine clears the burst's 96 cycles.
+     - specification gap
+     - No buffer of 8 pixels can absorb that burst. The specification now
+       says that such a burst is absorbed only while the engine's spare
+       cycles clear it before the FIFO fills, with this case as its example.
+     - Not in the suite. Listed as a known weakness.
 
 Histogram engine review
 -----------------------

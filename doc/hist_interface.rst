@@ -79,7 +79,7 @@ active low, and its release is synchronized inside the block (two flops).
    * - ``s_axis_tready_o[h]``
      - out
      - NUM_HEADS
-     - high whenever the block is out of reset and its banks are clear
+     - high from one cycle after the first cycle in which an APB access may start (see Reset)
    * - ``s_axis_tdata_i[h]``
      - in
      - NUM_HEADS x 32

@@ -478,8 +478,15 @@ per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). Like P, n is the head's
 average. The reference rate, 512 x 128 pixels at 25 frames per second, gives
 ``P = 58.6`` cycles; four such heads with three echoes need 59 M of the 96 M
 cycles per second. Bursts of up to 8 pixels faster than this are absorbed by
-the pixel FIFO whatever their echoes, or 7 right after an abort whose marker
-takes a place of its own.
+the pixel FIFO, or 7 right after an abort whose marker takes a place of its
+own. A burst of pixels with more echoes than the head's average is absorbed
+only while the engine's spare cycles clear its extra work before that FIFO
+fills. For example, a single head at 75 % of the engine that sends 8 pixels of
+four echoes in a row at R = 2, 2 cycles apart, brings 96 cycles of work in
+16 cycles. About 20 more of its pixels arrive before the engine has cleared
+it, so its FIFO overflows. A filling
+FIFO cuts the other heads' early turns short (see Scheduling and wait bounds),
+which keeps a steady head served beside a bursty one.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,

@@ -201,7 +201,10 @@ def build_errors(build, seed):
     truncate()
     frame_until(2, 0, started=True)
 
-    # Too many shots: a shot end in group 0, a group end in row 0 group 1
+    # Too many shots: a shot end in group 0, a group end in row 0 group 1.
+    # The first frame is cut in its first group and publishes right behind
+    # the frame before, so that frame must be done and polled first.
+    builder.quiet(head)
     shots = [[] for _ in range(255)] + [[(3, 90)]]
     _partial(builder, head, [[(1, 70)]] + shots[1:], frame_start=True)
     _leftovers(builder, head)
