@@ -17,13 +17,12 @@ class bsu_hist_tb_env;
   bsu_hist_tb_stats                        stats;
   bsu_hist_tb_pacing                       pacing;
 
-  // Cycle 0 of an epoch is the first cycle with s_axis_tready_o high. Until
-  // then the epoch waits in reset or in the clear sweep after it.
+  // Epoch and cycle
   int                                      epoch;
   longint                                  cycle;
   bit                                      in_reset;
   int                                      reset_left;
-  bit                                      sweeping;
+  bit                                      releasing;
   int                                      since_release;
   bit                                      started;
   longint                                  run_cycles;
@@ -31,7 +30,6 @@ class bsu_hist_tb_env;
   bit                                      finished;
   bit                                      tready_reported;
   bit                                      quiet_reported;
-  bit                                      sweep_reported;
   bit                                      unknown_reported;
 
   // Port values sampled at the last edge
@@ -74,27 +72,13 @@ class bsu_hist_tb_env;
 
   function void step();
     if (in_reset) check_quiet("in reset");
-    else if (sweeping) check_sweep();
+    else if (releasing) check_release();
     else monitor();
     if (started) run_cycles++;
     advance();
     drive();
     check_limits();
     finished = phase == SCENE_DONE;
-  endfunction
-
-  function bit waiting_for_ready();
-    return !in_reset && sweeping;
-  endfunction
-
-  // Called in the middle of the first cycle with s_axis_tready_o high, so
-  // that the stimulus of cycle 0 is on the ports before its closing edge
-  function void begin_epoch();
-    sweeping = 0;
-    cycle    = 0;
-    start_epoch();
-    check_reset();
-    drive();
   endfunction
 
   local function void check_quiet(string when);
@@ -115,35 +99,11 @@ class bsu_hist_tb_env;
     end
   endfunction
 
-  // The first two edges after release still see the block in reset. After
-  // them only the clear sweep holds s_axis_tready_o low.
-  local function void check_sweep();
-    if (since_release < 2) begin
-      check_quiet($sformatf("cycle %0d after reset release", since_release));
-      return;
-    end
-    if (!quiet_reported && ((m_tvalid & head_mask) !== '0 || pready !== 1'b0 || irq !== 1'b0)) begin
-      quiet_reported = 1;
-      report_error($sformatf(
-                   "scene %s epoch %0d cycle %0d after reset release: m_axis_tvalid_o %b pready_o %b irq_o %b during the clear sweep",
-                   scene.name,
-                   epoch,
-                   since_release,
-                   m_tvalid & head_mask,
-                   pready,
-                   irq
-                   ));
-    end
-    if (since_release >= scene.bin_count + SWEEP_ALLOWANCE && !sweep_reported) begin
-      sweep_reported = 1;
-      report_error($sformatf(
-                   "scene %s epoch %0d: s_axis_tready_o %b still not high in every head %0d cycles after reset release",
-                   scene.name,
-                   epoch,
-                   s_tready & head_mask,
-                   since_release
-                   ));
-    end
+  // Release cycle 0 holds the rising rst_ni, and the block leaves reset at the
+  // second edge after it. Release cycle 2 is the first that may start an APB
+  // access, and s_axis_tready_o must stay low in it.
+  local function void check_release();
+    check_quiet($sformatf("cycle %0d after reset release", since_release));
   endfunction
 
   local function void monitor();
@@ -192,13 +152,19 @@ class bsu_hist_tb_env;
       if (reset_left == 0) begin
         in_reset      = 0;
         rst_n         = 1;
-        sweeping      = 1;
+        releasing     = 1;
         since_release = 0;
       end
       return;
     end
-    if (sweeping) begin
+    if (releasing) begin
       since_release++;
+      if (since_release == RELEASE_CYCLES) begin
+        releasing = 0;
+        cycle     = 0;
+        start_epoch();
+        check_reset();
+      end
       return;
     end
     cycle++;
@@ -226,7 +192,6 @@ class bsu_hist_tb_env;
     pacing.start(epoch == scene.resets && scene.last_epoch_clean());
     tready_reported  = 0;
     quiet_reported   = 0;
-    sweep_reported   = 0;
     unknown_reported = 0;
     if (epoch != 0)
       note($sformatf(
@@ -277,14 +242,14 @@ class bsu_hist_tb_env;
 
   local function void drive();
     longint sink_cycle;
-    if (in_reset || sweeping) begin
+    if (in_reset || releasing) begin
       for (int h = 0; h < num_heads; h++) heads[h].stop();
       apb.stop();
     end
     for (int h = 0; h < num_heads; h++) heads[h].drive(cycle);
     apb.drive(cycle);
     if (in_reset) sink_cycle = RESET_SINK_CYCLE;
-    else if (sweeping) sink_cycle = SWEEP_SINK_CYCLE;
+    else if (releasing) sink_cycle = RELEASE_SINK_CYCLE;
     else sink_cycle = cycle;
     s_tvalid = '0;
     for (int h = 0; h < num_heads; h++) begin
@@ -312,7 +277,7 @@ class bsu_hist_tb_env;
   endfunction
 
   local function void open_expectations();
-    if (in_reset || sweeping) note($sformatf("epoch %0d has not reached its cycle 0", epoch));
+    if (in_reset || releasing) note($sformatf("epoch %0d has not reached its cycle 0", epoch));
     if (epoch < scene.resets)
       note($sformatf("reset in epoch %0d at cycle %0d not reached", epoch, scene.reset_cycle[epoch]
            ));

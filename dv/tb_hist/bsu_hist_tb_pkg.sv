@@ -12,10 +12,12 @@ package bsu_hist_tb_pkg;
 
   // Run limits
   localparam int HIST_POLL_PERIOD = 64;
-  localparam int SWEEP_ALLOWANCE = 8;
+
+  // Cycles from the one that releases reset up to cycle 0
+  localparam int RELEASE_CYCLES = 3;
 
   // Cycle number the ready pattern sees between reset release and cycle 0
-  localparam longint SWEEP_SINK_CYCLE = -1;
+  localparam longint RELEASE_SINK_CYCLE = -1;
 
   `include "bsu_hist_tb_scene.svh"
   `include "bsu_hist_tb_head.svh"

@@ -123,36 +123,25 @@ module tb_hist #(
 
   // Cycle loop. Outputs are read at the rising edge before the block's flops
   // update, and inputs change after the edge.
-  //
-  // The end of the clear sweep is only known once s_axis_tready_o is high,
-  // so while we wait for it we also look at the falling edge and put cycle
-  // 0's stimulus on the ports before that cycle's closing edge.
-  // s_axis_tready_o depends on no input, so the sample cannot race the
-  // testbench.
-  always @(posedge clk or negedge clk) begin
+  always @(posedge clk) begin
     if (env != null && !env.finished) begin
-      if (clk) begin
-        env.s_tready = MAX_HEADS'(s_axis_tready);
-        env.m_tvalid = MAX_HEADS'(m_axis_tvalid);
-        env.prdata   = prdata;
-        env.pready   = pready;
-        env.pslverr  = pslverr;
-        env.irq      = irq;
-        for (int h = 0; h < NUM_HEADS; h++) begin
-          env.m_tdata[h] = m_axis_tdata[h];
-          env.m_tuser[h] = m_axis_tuser[h];
-        end
-        env.step();
-        drive_ports(0);
-        if (env.finished) finish_test();
-      end else if (env.waiting_for_ready() && &s_axis_tready === 1'b1) begin
-        env.begin_epoch();
-        drive_ports(1);
+      env.s_tready = MAX_HEADS'(s_axis_tready);
+      env.m_tvalid = MAX_HEADS'(m_axis_tvalid);
+      env.prdata   = prdata;
+      env.pready   = pready;
+      env.pslverr  = pslverr;
+      env.irq      = irq;
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        env.m_tdata[h] = m_axis_tdata[h];
+        env.m_tuser[h] = m_axis_tuser[h];
       end
+      env.step();
+      drive_ports();
+      if (env.finished) finish_test();
     end
   end
 
-  task automatic drive_ports(bit now);
+  task automatic drive_ports();
     logic [NUM_HEADS-1:0] tvalid;
     logic [NUM_HEADS-1:0][31:0] tdata;
     logic [NUM_HEADS-1:0][3:0] tuser;
@@ -163,31 +152,17 @@ module tb_hist #(
       tuser[h]  = env.s_tuser[h];
       tready[h] = env.m_tready[h];
     end
-    if (now) begin
-      s_axis_tvalid = tvalid;
-      s_axis_tdata  = tdata;
-      s_axis_tuser  = tuser;
-      m_axis_tready = tready;
-      psel          = env.apb.psel;
-      penable       = env.apb.penable;
-      pwrite        = env.apb.pwrite;
-      paddr         = env.apb.paddr;
-      pwdata        = env.apb.pwdata;
-      pstrb         = env.apb.pstrb;
-      pprot         = env.apb.pprot;
-    end else begin
-      s_axis_tvalid <= tvalid;
-      s_axis_tdata  <= tdata;
-      s_axis_tuser  <= tuser;
-      m_axis_tready <= tready;
-      psel          <= env.apb.psel;
-      penable       <= env.apb.penable;
-      pwrite        <= env.apb.pwrite;
-      paddr         <= env.apb.paddr;
-      pwdata        <= env.apb.pwdata;
-      pstrb         <= env.apb.pstrb;
-      pprot         <= env.apb.pprot;
-    end
+    s_axis_tvalid <= tvalid;
+    s_axis_tdata  <= tdata;
+    s_axis_tuser  <= tuser;
+    m_axis_tready <= tready;
+    psel          <= env.apb.psel;
+    penable       <= env.apb.penable;
+    pwrite        <= env.apb.pwrite;
+    paddr         <= env.apb.paddr;
+    pwdata        <= env.apb.pwdata;
+    pstrb         <= env.apb.pstrb;
+    pprot         <= env.apb.pprot;
   endtask
 
 endmodule
