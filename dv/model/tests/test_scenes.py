@@ -21,6 +21,8 @@ FULL_SIZE = ("full_rate", "isolation", "latency_in_phase")
 OTHER_BUILDS = ("two_heads", "latency_slow_head", "multi_rate", "stall_frame",
                 "r1_mixed", "r1_mixed_half", "rate_isolation",
                 "rate_isolation_spare", "burst_starve", "burst_starve_equal")
+# Scenes whose frames are all cut before any center is scored
+NO_RECORDS = ("cut_run",)
 SMALL_SCENES = [name for name in SCENES
                 if name not in FULL_SIZE + OTHER_BUILDS]
 
@@ -53,7 +55,10 @@ def test_scene_survives_its_files(name, tmp_path):
     assert again.stats == scene.stats
     assert [a.line() for e in again.epochs for a in e.apb] == \
         [a.line() for e in scene.epochs for a in e.apb]
-    assert any(scene.records[0])
+    if name in NO_RECORDS:
+        assert not any(scene.records[0]) and any(scene.stats[0])
+    else:
+        assert any(scene.records[0])
 
 
 def test_scalar_path_gives_the_same_scene():

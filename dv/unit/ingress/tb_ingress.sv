@@ -31,40 +31,41 @@ module tb_ingress;
   localparam geom_t GEOM_B = '{rows: COUNT_W'(6), cols: COUNT_W'(20)};
 
   // Clock, reset and the head stream
-  logic                           clk = 1'b0;
-  logic                           rst_raw_n = 1'b1;
-  logic                           rst_n;
-  logic                           s_tvalid = 1'b0;
-  logic                           s_tready;
-  logic          [          31:0] s_tdata = '0;
-  logic          [           2:0] s_tuser = '0;
+  logic                                clk = 1'b0;
+  logic                                rst_raw_n = 1'b1;
+  logic                                rst_n;
+  logic                                s_tvalid = 1'b0;
+  logic                                s_tready;
+  logic          [               31:0] s_tdata = '0;
+  logic          [                2:0] s_tuser = '0;
 
   // Register file stand-in
-  logic                           enable = 1'b0;
-  logic                           arm_request = 1'b0;
-  logic                           armed;
-  class_cfg_t                     reset_cfg;
-  class_cfg_t                     shadow_cfg;
-  geom_t                          shadow_geom = GEOM_A;
-  class_cfg_t                     committed_cfg;
-  geom_t                          committed_geom;
-  geom_t                          geom_next;
+  logic                                enable = 1'b0;
+  logic                                arm_request = 1'b0;
+  logic                                armed;
+  class_cfg_t                          reset_cfg;
+  class_cfg_t                          shadow_cfg;
+  geom_t                               shadow_geom = GEOM_A;
+  class_cfg_t                          committed_cfg;
+  geom_t                               committed_geom;
+  geom_t                               geom_next;
 
   // Between the units
-  logic                           commit;
-  logic                           pixel_room;
-  logic                           beat_valid;
-  ingress_beat_t                  beat;
-  logic                           abort_valid;
-  cause_e                         abort_cause;
-  logic                           err_valid;
-  cause_e                         err_cause;
-  logic          [ECHO_CNT_W-1:0] discard_count;
-  logic          [           1:0] status;
-  logic                           pix_valid;
-  logic                           pix_ready;
-  pixel_hdr_t                     pix_hdr;
-  center_word_t  [    ECHOES-1:0] pix_echoes;
+  logic                                commit;
+  logic                                pixel_room;
+  logic                                beat_valid;
+  ingress_beat_t                       beat;
+  logic                                abort_valid;
+  cause_e                              abort_cause;
+  logic                                err_valid;
+  cause_e                              err_cause;
+  logic          [     ECHO_CNT_W-1:0] discard_count;
+  logic          [                1:0] status;
+  logic                                pix_valid;
+  logic          [$clog2(DEPTH+1)-1:0] pixel_level;
+  logic                                pix_ready;
+  pixel_hdr_t                          pix_hdr;
+  center_word_t  [         ECHOES-1:0] pix_echoes;
 
   always #5 clk = ~clk;
 
@@ -115,6 +116,7 @@ module tb_ingress;
       .abort_cause_i(abort_cause),
       .cfg_i        (committed_cfg),
       .pixel_room_o (pixel_room),
+      .pixel_level_o(pixel_level),
       .pix_valid_o  (pix_valid),
       .pix_ready_i  (pix_ready),
       .pix_hdr_o    (pix_hdr),
@@ -734,6 +736,8 @@ module tb_ingress;
     send_pixels(GEOM_A, DEPTH + 1, 3);
     idle(4);
     if (pixel_room) fail("room while the abort marker is pending");
+    if (pixel_level != ($clog2(DEPTH + 1))'(DEPTH))
+      fail("pixel FIFO level below full while stalled");
     // Frame starts are refused while the marker cannot be stored
     send_pixels(GEOM_A, 0, 3, 0, 2);
     send_pixel(1, 1'b0, 1'b1);
