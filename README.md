@@ -51,7 +51,8 @@ share only primitives (FIFO, reset synchronizer, RAM wrappers).
   16-entry range-difference table, exact in 33 bits; ghost test with floor and
   margin; 8-bit confidence; modes off, flag and remove per head.
 - One shared scoring engine of eight lanes, finals first and weighted
-  round-robin for the rest.
+  round-robin for the rest, with early turns counted in cycles and cut short
+  while another head's pixel FIFO is filling.
 - Shared 2048-record egress buffer with a 256-record reserve per head, pool
   shares, ghost-first then whole-pixel drops that never touch another head, and
   deficit round-robin output.
@@ -271,10 +272,11 @@ weakness, one line each with its reason. The main ones:
   listed because they expect no overflow. The rule counts line-store slots
   only, so a frame at its exact edge keeps little margin when the engine
   back-pressures the window former.
-- With one head at the fastest pixel rate (`P = 2`), dense frames right
-  behind the previous frame's flush, and a run of three or more frames cut
-  during one flush, can still overflow the pixel FIFO. Sparse frames at that
-  rate, and two or four heads at `2 x NUM_HEADS`, keep up.
+- The rate rule takes P and n as a head's averages, but a burst of pixels with
+  more echoes than the average is absorbed only while the engine's spare
+  cycles clear it before the pixel FIFO fills. One head at 75 % of the engine
+  that sends 8 four-echo pixels in a row overflows. The specification says so,
+  and no scene runs that case.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
@@ -295,11 +297,7 @@ For the histogram engine:
 - The model cannot tell exactly which beat overflows the hit FIFO, so the
   overflow scenes compare the output as an in-order prefix and check the
   counters, and no RTL scene refuses a frame start for lack of room.
-- Scene `errors` at GROUP 8 fails in the testbench, not at the ports: an
-  aborted frame publishes its statistics about GROUP cycles after the frame
-  before it, so that frame's statistics are replaced before the scene polls
-  them. The scene needs that frame marked as unpolled.
-- Mutants M46 and M57 survive their tests. By reading both are equivalent at
-  the ports, but neither has a proof or a test yet.
+- Mutants M46, M57 and M64 survive their tests. By reading all three are
+  equivalent at the ports, but none has a proof or a test yet.
 - Raster order per head is checked by an assertion in every simulation; the
   proofs cover the echo stage in a constrained environment only.
