@@ -64,9 +64,9 @@ rows adds the old width, and each sweep column subtracts the new width, so the
 sweeps end as the new frame's row R-1 ends and need no divider. The first pixel
 adds the old width twice, so the sweeps run one pixel ahead. Without that lead
 the columns paid by the last pixel of row R-1 would still be swept when row R
-arrives, and a row R at full rate would pile up in the pixel FIFO. A wider frame
-adds its own width instead, which pays one column per pixel. At the old width
-its sweeps would fall behind its pixels, and every pixel of row 0 below the old
+arrives, and a row R at full rate would pile up in the pixel FIFO. For a wider
+frame each pixel adds the new width, which pays one column per pixel. At the old
+width its sweeps would fall behind its pixels, and every pixel of row 0 below the old
 width would have to force its own column. A write of the next frame's row k
 waits until sweep k has read that column, and such a waiting write gets its
 sweep column at once.
@@ -131,18 +131,18 @@ weighted round-robin by ``SCHED_WEIGHT``. A head's final always goes before its
 own early work, because the early work belongs to the next center and would
 overwrite the partial sums.
 
-We count a turn in early cycles, ``SCHED_WEIGHT x 2 x ECHOES`` of them, rather
-than in centers, so a head with one echo per center gets three times the
-centers of a head with three in the same turn. Every head keeps its own early
+We count a turn in early cycles, so a head with one echo per center gets three
+times the centers of a head with three in the same turn. Every head keeps its own early
 progress, so a turn may end inside a center and the center resumes at the
 head's next turn.
 
 Weights alone would let one head starve another. A head of weight 15 with
 three-echo centers keeps the engine for 90 early cycles, which is 22 pixel
 intervals of a head at P = 4, while that head's pixel FIFO holds 8. The
-scheduler therefore reads every head's FIFO level from its classifier. Once a
-FIFO holds 4 entries, every other head's turn is cut to 2 early cycles, and
-the rotation reaches the filling head after a few cycles. A cut only shortens
+scheduler therefore reads every head's FIFO level from its classifier. While a
+FIFO is half full, every other head's turn is cut to a few early cycles (the
+figures are in Scheduling and wait bounds of the specification), and the
+rotation reaches the filling head soon after. A cut only shortens
 turns, so the weighted wait bound still holds.
 
 **Scorer** is a pipeline: range gate and range difference; c x I with the

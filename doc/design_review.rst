@@ -297,9 +297,10 @@ a review of those fixes by a reviewer who had no part in them.
      - A pixel of the next frame earns ``max(COLS_prev, COLS)``, a write
        requests its next position's sweep at once, and the step queue holds
        eight entries at one head.
-     - Scenes ``wider_16_40``, ``wider_16_32``, ``wider_16_64``,
-       ``wider_40_64`` and ``wider_16_40_half`` at one, two and four heads,
-       ``b2b_equal``, ``b2b_wider`` and ``b2b_fastest_dense`` at one head.
+     - Scenes ``wider_16_40``, ``wider_16_64`` and ``wider_40_64`` at one,
+       two and four heads, ``wider_16_32``, ``wider_16_40_half`` and
+       ``wider_16_17`` at one and two, ``b2b_equal``, ``b2b_wider`` and
+       ``b2b_fastest_dense`` at one head.
    * - RR-7
      - The scorer kept one end-of-frame token per head, so every frame end
        held its head for the scorer's depth. Frames cut every 10 cycles piled
@@ -308,7 +309,7 @@ a review of those fixes by a reviewer who had no part in them.
      - frame lost
      - Tokens run down a side pipe as deep as the scorer, one per cycle.
      - Scene ``cut_frames`` (600 cut frames) at one, two and four heads,
-       ``flush_cuts_3`` to ``flush_cuts_8``, formal ``commit_back`` with room
+       ``flush_cuts_3``, ``_5``, ``_6`` and ``_8``, formal ``commit_back`` with room
        for 16 tokens.
    * - RR-8
      - During a flush at one head, each frame cut short cost the former four

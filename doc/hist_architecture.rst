@@ -65,8 +65,7 @@ a hit and to the scan, whatever the RAM holds. A hit therefore writes the whole
 word back and sets the live bit, so the other lanes of a word that was not live
 are written as zero. The live bit is read in the cycle of the RAM read and
 registered beside its data, so it only gates the registered read data. Reset
-clears the live bits, and ``tready`` rises right after reset without a sweep of
-the RAMs.
+clears the live bits and leaves the RAMs as they are.
 
 A seal of a kept group hands the filling bank to the scan and takes the other
 bank as soon as it is free. The scan then reads the sealed bank one word per

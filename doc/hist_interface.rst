@@ -79,7 +79,7 @@ active low, and its release is synchronized inside the block (two flops).
    * - ``s_axis_tready_o[h]``
      - out
      - NUM_HEADS
-     - high from one cycle after the first cycle in which an APB access may start (see Reset)
+     - high out of reset (see Reset)
    * - ``s_axis_tdata_i[h]``
      - in
      - NUM_HEADS x 32
@@ -501,8 +501,8 @@ not. Its discard group gives its bank back at the seal and takes the scan for
 about ``GROUP`` cycles. When one or two frames are cut between two group ends,
 the frame that follows therefore keeps up as long as its group ends keep the
 rule, counted from the last group end before the cuts. For example, at
-``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the interval is 928
-cycles. When a frame ends its last group at cycle 0, the next frame is cut at
+``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the rule's bound is
+928 cycles. When a frame ends its last group at cycle 0, the next frame is cut at
 any point, and a third frame starts right after the cut, the third frame comes
 out whole if its first group end comes at cycle 928 or later.
 
@@ -752,7 +752,7 @@ Reset
 register file. Configuration returns to its reset values, frames in progress
 are lost without statistics, and queued hits and beats are discarded. SRAM
 contents are not reset, but every histogram word reads as zero until its first
-hit after reset, so no clear sweep is needed.
+hit after reset.
 
 While the block is in reset, and until the second rising clock edge after
 ``rst_ni`` rises, ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o`` and

@@ -230,7 +230,7 @@ module bsu_egress
       end
     end
 
-    // Ends rise strictly and each lies above the records sent
+    // Queue bounded by the records it can wait for
     `BSU_ASSERT(a_order_ends_bound, frame_ends.size() <= EGRESS_RECORDS + 1, clk_i, rst_ni)
     `BSU_ASSERT(a_raster_order, (fire_here && sent_any_q && !restart) |-> (out_key > last_key_q),
                 clk_i, rst_ni)

@@ -184,7 +184,7 @@ module bsu_hist_ingress
   logic                                       in_frame_q;
   logic                                       discarding_q;
 
-  // Ready from the first cycle after reset
+  // Ready one cycle after reset leaves
   logic                                       ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

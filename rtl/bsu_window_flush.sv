@@ -190,18 +190,13 @@ module bsu_window_flush
   // gets it at once in both cases, or the two sides would wait for each other.
   assign flush_paced = in_frame_i ? dda_ready : credit_q;
 
-  // With one head the line store has a slot every cycle, so we also raise the
-  // next sweep in the cycle of a pixel write grant or of a sweep grant, and it
-  // takes the very next slot. A raise at a sweep grant must leave the slot to a
-  // pixel that could go, or that this grant lets go. It is never forced, and it
-  // needs room for both columns after this cycle's pop. When the granted
-  // column is paid in this cycle we check the balance less two columns.
-  //
-  // A sweep that a waiting pixel forces goes out a cycle after the raise, and
-  // with one head that cycle's slot is lost. So a write whose next position is
-  // not swept yet forces that sweep at once, and a raise without a pending
-  // request only needs room after this cycle's pop, because nothing else
-  // allocates while sweeps are left.
+  // With one head the line store has a slot every cycle, so the next sweep is
+  // also raised in the cycle of a pixel or sweep grant and takes the very next
+  // slot. A write whose next position is not swept yet forces that sweep at
+  // once, because a sweep forced a cycle later loses that cycle's slot. A raise
+  // at a sweep grant is never forced and leaves the slot to a pixel that can go.
+  // Room is counted after this cycle's pop, because nothing else allocates
+  // while sweeps are left.
   assign sweep_more = !sweep_last_col || (32'(sweep_q) + 1 < R);
   assign sweep_serves = (32'(sweep_q) == 32'(pix_row_i)) && (sweep_col_q == pix_col_i);
   assign flush_paced_next = !in_frame_i ? credit_q : dda_spend ? dda_pair_ready : dda_ready;
@@ -236,21 +231,12 @@ module bsu_window_flush
   // A line never counts shorter than its width, so one credit a cycle at most
   assign line_back = line_left_q[PACE_W] ? line_left_q : '0;
 
-  // Step balance: every pixel of the next frame earns the flushed width and
-  // every sweep column costs the new width, so R x COLS_new pixels pay for
-  // R x COLS_old columns. A wider frame earns its own width instead, one column
-  // per pixel, because its pixels below COLS_old wait for their columns and a
-  // slower sweep would make every one of them force its own. We hold the
-  // balance less one column's cost, from the count of the frame's first pixel
-  // on, and sweeps forced by a waiting pixel are paid too. A column is paid in
-  // the first cycle of its request, because the grant depends on the pixel's
-  // own request. A second accumulator holds the balance less two columns'
-  // cost, for a raise before the payment is in. The first pixel earns twice,
-  // so the sweeps run one pixel ahead and use the spare slots of row R-1.
-  // Paid only as it arrives, the last pixel's columns would take
-  // COLS_old / COLS_new slots after row R-1 ends, and a row R at full rate
-  // would pile up in the pixel FIFO behind them (16 pixels for a 16-column
-  // frame after a 512-column one).
+  // Step balance: a pixel of the next frame earns max(COLS_old, COLS_new) and
+  // a sweep column costs COLS_new, so the sweeps end by the end of row R-1 and
+  // keep ahead of a wider frame's pixels. The first pixel earns twice to keep
+  // the sweeps one pixel ahead. A column is paid in the first cycle of its
+  // request, so a second balance, two columns short, covers a raise made
+  // before that payment is in.
   assign dda_start = flush_q && in_frame_i && stat_valid_i && stat_start_i;
   assign dda_spend = flush_req_q && flush_req_new_q && dda_on_q;
   assign dda_wider = (cols_i > flush_cols_q);
