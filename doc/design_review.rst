@@ -226,9 +226,9 @@ Review of the RTL
 A later reading of the RTL against the specification worked the same kind of
 cases through the head front end, the register file, the window former and
 the scheduler, and confirmed each finding in simulation. Rows RR-6 to RR-10
-came later from directed cases at the ports that keep the specification's rate
-rule, and each was confirmed in simulation before its fix. Row RR-11 came from
-a review of those fixes by a reviewer who had no part in them.
+are directed cases at the ports that keep the specification's rate rule, each
+confirmed in simulation before its fix, and row RR-11 comes from a review of
+those fixes by a reviewer who had no part in them.
 
 .. list-table::
    :header-rows: 1
@@ -355,8 +355,8 @@ The histogram engine's plan was reviewed before its design work by a reviewer
 who had no part in it and got the requirements, the suppressor's plan and the
 engine's plan. Every finding below was checked against the plan and the plan
 was changed before the specification was written.
-Row HR-6 came later from a directed case at the ports that keeps the rate
-rule, confirmed in simulation before its fix.
+Row HR-6 is a directed case at the ports that keeps the rate rule, confirmed
+in simulation before its fix.
 
 .. list-table::
    :header-rows: 1

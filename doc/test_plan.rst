@@ -157,6 +157,13 @@ Top-level scenes
      - finals and early work at their wait bounds at three and four heads
        (``final_bound``)
      - in the suite
+   * - a wider frame two cycles after a narrower one, 600 one-beat frames
+       each cut by the next, frames cut while a flush runs, a bursty head of
+       weight 15 beside steady heads, 2,100 cut frames that send no record
+     - no pixel FIFO overflow inside the rate rule, every cut counted as a
+       truncation (``wider_*``, ``cut_frames``, ``flush_cuts_*``,
+       ``burst_starve``, ``burst_starve_equal``, ``cut_run``)
+     - in the suite
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
@@ -474,6 +481,11 @@ DPI.
    * - the group-interval rule, inside and outside
      - keeps up inside, counted overflow outside
      - in the suite (``rate_inside``, ``rate_outside``, ``review_hr4``)
+   * - a frame cut at every shot count of its group, at the reference pace
+       and dense, followed by a frame that keeps the rule
+     - the cut counted as a truncation, the next frame whole
+       (``cut_reference``, ``cut_dense``, ``cut_shots``)
+     - in the suite
    * - few and many shots in strong ambient light, a reflector swept past
        saturation
      - count guards, width and pile-up range

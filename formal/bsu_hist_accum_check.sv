@@ -1,5 +1,4 @@
-// Histogram accumulator: counts, bank ownership, banks handed back clear, and the order and
-// descriptor of every group sent to the scan
+// Histogram accumulator checks
 
 module bsu_hist_accum_check
   import bsu_hist_pkg::*;

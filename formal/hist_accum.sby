@@ -1,4 +1,4 @@
-# Histogram accumulator: hit counts, bank ownership, banks handed back clear, group order and descriptors
+# Histogram accumulator proofs
 
 [tasks]
 prove_count prove count

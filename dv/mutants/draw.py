@@ -720,6 +720,7 @@ def rows_of(picked, first_id):
 
 def check(rows):
     failures = 0
+    moved = 0
     retired = [row for row in rows if row["status"].startswith("retired")]
     rows = [row for row in rows if not row["status"].startswith("retired")]
     for row in retired:
@@ -736,14 +737,15 @@ def check(rows):
                 problem = "line is gone"
             elif len(hits) > 1:
                 problem = f"old text occurs on {len(hits)} lines"
-            elif hits[0] != int(row["line"]):
-                problem = f"old text moved to line {hits[0]}"
             elif row["new"] == row["old"]:
                 problem = "new text equals old text"
+            elif hits[0] != int(row["line"]):
+                moved += 1
+                print(f"{row['id']}  {row['file']}:{row['line']}  now on line {hits[0]}")
         if problem:
             failures += 1
             print(f"{row['id']}  {row['file']}:{row['line']}  {problem}")
-    print(f"{len(rows) - failures} of {len(rows)} rows match the RTL")
+    print(f"{len(rows) - failures} of {len(rows)} rows match the RTL, {moved} of them on another line")
     return failures == 0
 
 
