@@ -141,11 +141,11 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.424 ns by the layout estimate (7.99 ns reached); +1.804 ns with ideal clocks and no repair | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 123,801 cells (21,702 registers), 3.86 mm2 | `make synth` |
-| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.516 / +4.916 ns | `make pnr` |
-| same: hold slack slow / fast | at least 0 | +0.353 / +0.128 ns | `make pnr` |
-| same: cells, area, utilization, wire length | none set | 136,687 cells after routing (111,424 synthesized), 2.02 mm2 of cells plus 0.81 mm2 of macros in a 5.71 mm2 core, 41.3 % outside the macros, 5.97 m | `make pnr` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.409 ns by the layout estimate (8.007 ns reached); +1.708 ns with ideal clocks and no repair | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 126,242 cells (22,341 registers), 3.90 mm2 | `make synth` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.852 / +4.975 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.348 / +0.119 ns | `make pnr` |
+| same: cells, area, utilization, wire length | none set | 138,329 cells after routing (112,223 synthesized), 2.02 mm2 of cells plus 0.81 mm2 of macros in a 5.79 mm2 core, 40.4 % outside the macros, 5.86 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
 | line and branch coverage, every RTL file and in total | at least 90 % each | 100.0 % of lines (2,013) and 99.9 % of branches (843 of 844) in total; every file 100 % of lines and at least 99.2 % of branches (per file in `build/coverage/report/report.txt`) | `make coverage` |
@@ -196,13 +196,9 @@ Proofs of `make formal`, with their reach (details and sizes in
 | commit: register file, classifier and FIFO keep every pixel on its own configuration | k-induction; PDR | unbounded |
 | commit: a frame's bank holds until its token leaves the scorer | k-induction | unbounded, R = 1 and 2 |
 
-The layout, sign-off and masking-quality figures were measured on the
-suppressor's RTL before its window former was split into three modules (the
-former proper, the flush sweeps and the parked-abort queue). The split changed
-no behavior: the equivalence checker proved the old RTL equal to the new
-design's synthesized netlist at R = 2 with three echoes and at R = 1 with one,
-and the top-level regression gave the same verdicts and run logs on all 420
-runs before and after.
+The layout, sign-off, synthesis, masking-quality and latency figures were
+measured on the suppressor logic of this landing, each by the make target or
+script named in its row.
 
 ### Histogram engine
 
