@@ -2,9 +2,9 @@
 
 from functools import partial
 
-from . import (coverage, cut_runs, directed, edges, fifo_rate, flush_aborts,
-               matrix, multihead, random_multihead, randomized, rate, review,
-               software)
+from . import (burst_echoes, coverage, cut_runs, directed, edges, fifo_rate,
+               flush_aborts, matrix, multihead, random_multihead, randomized,
+               rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -100,6 +100,9 @@ SCENES.update({f"flush_cuts_{cuts}":
 SCENES["burst_starve"] = fifo_rate.build_burst_starve
 SCENES["burst_starve_equal"] = partial(fifo_rate.build_burst_starve,
                                        equal=True)
+SCENES.update({shape.name: partial(burst_echoes.build_burst_echoes,
+                                   shape=shape)
+               for shape in burst_echoes.SHAPES})
 SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
                                     parts=rate.ROW_R_PARTS)
 
