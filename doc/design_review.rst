@@ -338,15 +338,18 @@ those fixes by a reviewer who had no part in them.
      - Both are sized by what the design can hold.
      - Scenes ``flush_cuts_6``, ``flush_cuts_8`` and ``cut_run``.
    * - RR-11
-     - A review of the fixes above worked one head at 75 % of the engine that
-       sends 8 four-echo pixels 2 cycles apart at R = 2. The specification
-       said that bursts of 8 pixels are absorbed whatever their echoes, but
-       about 20 pixels wait before the engine clears the burst's 96 cycles.
-     - specification gap
-     - No buffer of 8 pixels can absorb that burst. The specification now
-       says that such a burst is absorbed only while the engine's spare
-       cycles clear it before the FIFO fills, with this case as its example.
-     - Not in the suite. Listed as a known weakness.
+     - One head streams one-echo pixels at P = 4 and sends 8 four-echo pixels
+       in a row. Their centers bring 96 engine cycles when the row R rows
+       below arrives, 24 of its pixel intervals, while the head can hold
+       about 21, so the pixel FIFO overflows at any steady load. Two heads at
+       P = 4 overflow with 8 three-echo pixels at 25 % of the engine.
+     - frame lost
+     - None in the design. Absorbing any 8-pixel burst would take about 27
+       more entries of pixel FIFO or step queue per head (48 pixel intervals
+       of work at one head, P = 2 and four echoes). The specification states
+       the limit that the design keeps.
+     - Scenes ``burst_echoes_*`` at one and two heads, the failing ones listed
+       as known issues.
 
 Histogram engine review
 -----------------------

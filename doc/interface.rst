@@ -479,12 +479,18 @@ average. The reference rate, 512 x 128 pixels at 25 frames per second, gives
 ``P = 58.6`` cycles; four such heads with three echoes need 59 M of the 96 M
 cycles per second. Bursts of up to 8 pixels faster than this are absorbed by
 the pixel FIFO, or 7 right after an abort whose marker takes a place of its
-own. A burst of pixels with more echoes than the head's average is absorbed
-only while the engine's spare cycles clear its extra work before that FIFO
-fills. For example, a single head at 75 % of the engine that sends 8 pixels of
-four echoes in a row at R = 2, 2 cycles apart, brings 96 cycles of work in
-16 cycles. About 20 more of its pixels arrive before the engine has cleared
-it, so its FIFO overflows. A filling
+own, when their echoes keep to the head's average.
+
+A center's engine work is released when the pixels R rows below it arrive, so
+the extra work of a burst with more echoes reaches the engine at the pixel
+interval of that later row. While the engine works it off, the head holds only
+its pixel FIFO and its step queue (8 entries at one head, 4 with more). At one
+head, 8 pixels of n echoes in a row are absorbed while
+``8 x n x PHASES <= 21 x P``, with P the pixel interval of the row R rows
+below them, whatever the head's steady load. For example, 8 four-echo pixels
+at R = 2 overflow the FIFO when that row comes at P = 4 and are absorbed at
+P = 5. With more heads the shorter step queue lowers the limit: at two heads
+and P = 4, 8 three-echo pixels overflow even at 25 % of the engine. A filling
 FIFO cuts the other heads' early turns short (see Scheduling and wait bounds),
 which keeps a steady head served beside a bursty one.
 

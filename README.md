@@ -268,11 +268,13 @@ weakness, one line each with its reason. The main ones:
   listed because they expect no overflow. The rule counts line-store slots
   only, so a frame at its exact edge keeps little margin when the engine
   back-pressures the window former.
-- The rate rule takes P and n as a head's averages, but a burst of pixels with
-  more echoes than the average is absorbed only while the engine's spare
-  cycles clear it before the pixel FIFO fills. One head at 75 % of the engine
-  that sends 8 four-echo pixels in a row overflows. The specification says so,
-  and no scene runs that case.
+- A burst of 8 pixels with more echoes than the head's average overflows the
+  pixel FIFO once its centers need more than about 21 pixel intervals of the
+  row that releases them (`8 x n x PHASES > 21 x P` at one head, less with
+  more heads), whatever the steady load, because the head holds only its pixel
+  FIFO and step queue meanwhile. The specification states this limit, and the
+  38 `burst_echoes_*` scenes beyond it stay listed because they expect no
+  overflow. Absorbing any such burst would take deeper per-head buffering.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
