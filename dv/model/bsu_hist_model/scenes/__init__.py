@@ -30,6 +30,7 @@ SCENES = {
     "cut_reference": cut.build_cut_reference,
     "cut_dense": cut.build_cut_dense,
     "cut_shots": cut.build_cut_shots,
+    "cut_shots_later": cut.build_cut_shots_later,
 }
 
 

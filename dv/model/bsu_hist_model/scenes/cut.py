@@ -2,25 +2,40 @@
 
 from ..config import Config
 from ..fifo import group_interval
-from ..ingress import FRAME_START, SHOT_END
+from ..ingress import FRAME_START, GROUP_END, SHOT_END
+from ..scene import SceneError
 from .builder import SceneBuilder, hit_word
 
-# Shots of the group that cut_shots cuts after every count from 0 on
-CUT_GROUP_SHOTS = 8
+# Earliest timestamp of any hit
+LOW_STAMP = 40
+
+# Share of a whole frame's hits that come from the lane's surface
+SURFACE_SHARE = 0.6
+
+def surface_stamp(build, lane):
+    """Timestamp of a lane's surface, late in the gate.
+
+    Every other hit of a lane comes before its surface, so each one changes
+    the survivors at the surface and with them the echo. A hit that leaks
+    from a cut frame or is lost from the next one therefore always shows.
+    """
+    top = min(400, build.bins - 16)
+    return top - 48 - (11 * lane) % 48
 
 
-def shot_words(rng, build, density=1.0, surface=False):
+def shot_words(rng, build, density=1.0, surface=True):
     """One beat per lane in lane order, a marker beat where a lane has no hit.
 
-    With surface set, half of the hits come from a surface at a range of
-    the lane's own, so that the pixels report echoes.
+    With surface clear, every hit lies ahead of the lane's surface, as the
+    hits of a cut frame do.
     """
-    high = min(400, build.bins - 16)
     words = []
     for lane in range(build.group):
-        stamp = int(rng.integers(40, high + 1))
-        if surface and rng.random() < 0.5:
-            stamp = 60 + (37 * lane) % (high - 80) + int(rng.integers(0, 4))
+        edge = surface_stamp(build, lane)
+        if surface and rng.random() < SURFACE_SHARE:
+            stamp = edge + int(rng.integers(0, 4))
+        else:
+            stamp = int(rng.integers(LOW_STAMP, edge - 8))
         if rng.random() < density:
             words.append(hit_word(lane, stamp))
         else:
@@ -64,39 +79,119 @@ def full_frame(builder, head, config, density=1.0, surface=True):
                           line_end=number == groups - 1, spaced=False)
 
 
+def exact_group(builder, head, end, frame_start=False, line_end=False):
+    """A group of hits on every beat from the next free cycle, its group end
+    transferred in cycle end. The last shot may be short."""
+    build = builder.build
+    stream = builder.streams[head]
+    length = end - stream.next_cycle + 1
+    if length < build.group:
+        raise SceneError(f"no room for a group ending at {end}")
+    shots = dense_shots(builder.rng, build, length // build.group)
+    if length % build.group:
+        shots.append(shot_words(builder.rng, build)[:length % build.group])
+    builder.group(head, shots, frame_start=frame_start, line_end=line_end,
+                  spaced=False)
+
+
+def group_ends(builder, head):
+    """Cycles of the group ends that count, frame-start beats excluded."""
+    stream = builder.streams[head]
+    return [cycle for cycle, beat in zip(stream.cycles, stream.beats)
+            if beat.tuser & GROUP_END and not beat.tuser & FRAME_START]
+
+
+def check_spacing(builder, head, config):
+    """Refuse the scene unless every group end keeps the rule.
+
+    A frame start that cuts a frame is no group end, so the first group end
+    after a cut is spaced from the last one before it.
+    """
+    interval = group_interval(builder.build, config)
+    ends = group_ends(builder, head)
+    for before, after in zip(ends, ends[1:]):
+        if after - before < interval:
+            raise SceneError(f"{builder.name}: group end at {after} is "
+                             f"{after - before} cycles after the one before, "
+                             f"the rule needs {interval}")
+
+
+class CutHead:
+    """Whole and cut frames of one head, numbered so that the frames that
+    publish right ahead of a cut frame's discard group are marked."""
+
+    def __init__(self, builder, head, config):
+        self.builder = builder
+        self.head = head
+        self.config = config
+        self.frames = 0
+        builder.setup(head, config)
+
+    def whole(self, density=1.0):
+        full_frame(self.builder, self.head, self.config, density)
+        self.frames += 1
+
+    def cut_first(self, shots, density=1.0):
+        """A frame start and shots of group 0, then the next frame start."""
+        self.builder.unpolled_frame(self.head, self.frames - 1)
+        open_shots(self.builder, self.head,
+                   dense_shots(self.builder.rng, self.builder.build, shots,
+                               density, surface=False),
+                   frame_start=True)
+        self.frames += 1
+
+    def cut_later(self, shots):
+        """A frame with group 0 sealed at one beat a cycle, then shots of
+        group 1."""
+        build = self.builder.build
+        self.builder.group(
+            self.head,
+            dense_shots(self.builder.rng, build,
+                        rule_shots(build, self.config)),
+            frame_start=True, spaced=False)
+        open_shots(self.builder, self.head,
+                   dense_shots(self.builder.rng, build, shots,
+                               surface=False))
+        self.frames += 1
+
+    def last_end(self):
+        return self.builder.group_ends[self.head]
+
+    def scene(self):
+        check_spacing(self.builder, self.head, self.config)
+        return self.builder.scene()
+
+
 def build_cut_reference(build, seed):
     """A frame cut after six shots between two frames at the reference pace."""
     builder = SceneBuilder("cut_reference", build, seed)
     config = Config.reset(build).with_(cols=build.group, rows=1,
                                        pixel_gap=58)
-    builder.setup(0, config)
-    rng = builder.rng
+    head = CutHead(builder, 0, config)
 
     # Complete frame
-    full_frame(builder, 0, config, density=0.9, surface=False)
+    head.whole(density=0.9)
 
     # Six shots, 10 cycles after its group end
     builder.idle(0, 9)
-    builder.unpolled_frame(0, 0)
-    open_shots(builder, 0, dense_shots(rng, build, 6, 0.9, surface=False),
-               frame_start=True)
+    head.cut_first(6, density=0.9)
 
     # Cutting frame, whole
-    full_frame(builder, 0, config, density=0.9, surface=False)
-    return builder.scene()
+    head.whole(density=0.9)
+    return head.scene()
 
 
 def build_cut_dense(build, seed):
     """A frame of four hits cut 100 cycles before a dense frame."""
     builder = SceneBuilder("cut_dense", build, seed)
     config = Config.reset(build).with_(cols=build.group, rows=1)
-    builder.setup(0, config)
-    rng = builder.rng
+    head = CutHead(builder, 0, config)
     stream = builder.streams[0]
 
     # Four shots
-    builder.group(0, dense_shots(rng, build, 4), frame_start=True,
+    builder.group(0, dense_shots(builder.rng, build, 4), frame_start=True,
                   line_end=True, spaced=False)
+    head.frames += 1
 
     # The cut frame starts late enough that the group end of the frame after
     # it keeps the rule, which needs a few cycles at the default build.
@@ -105,47 +200,47 @@ def build_cut_dense(build, seed):
     builder.unpolled_frame(0, 0)
     stream.add(0, FRAME_START)
     for lane in range(4):
-        stream.add(hit_word(lane, 60 + 40 * lane), 0)
+        stream.add(hit_word(lane, 60 + 20 * lane), 0)
+    head.frames += 1
 
     # Thirty shots, 100 cycles after the last hit
     builder.idle(0, 99)
-    builder.group(0, dense_shots(rng, build, 30), frame_start=True,
+    builder.group(0, dense_shots(builder.rng, build, 30), frame_start=True,
                   line_end=True, spaced=False)
-    return builder.scene()
+    head.frames += 1
+    return head.scene()
+
+
+def two_group_head(name, build, seed):
+    builder = SceneBuilder(name, build, seed)
+    config = Config.reset(build).with_(cols=2 * build.group, rows=1)
+    return builder, CutHead(builder, 0, config)
 
 
 def build_cut_shots(build, seed):
-    """Frames cut after every shot count of their first group and of a
-    later group, then a cut right behind another cut."""
-    builder = SceneBuilder("cut_shots", build, seed)
-    config = Config.reset(build).with_(cols=2 * build.group, rows=1)
-    builder.setup(0, config)
-    rng = builder.rng
-    frames = 0
+    """Frames cut after every shot count of their first group, then a cut
+    right behind another cut, each followed by a whole frame."""
+    builder, head = two_group_head("cut_shots", build, seed)
+    head.whole()
 
-    full_frame(builder, 0, config)
-    frames += 1
-
-    # Cuts in group 0, each published right behind the frame before it
-    for count in range(CUT_GROUP_SHOTS + 1):
-        builder.unpolled_frame(0, frames - 1)
-        open_shots(builder, 0, dense_shots(rng, build, count),
-                   frame_start=True)
-        full_frame(builder, 0, config)
-        frames += 2
-
-    # Cuts in group 1, after group 0 is sealed
-    for count in range(CUT_GROUP_SHOTS + 1):
-        builder.group(0, dense_shots(rng, build, rule_shots(build, config)),
-                      frame_start=True, spaced=False)
-        open_shots(builder, 0, dense_shots(rng, build, count))
-        full_frame(builder, 0, config)
-        frames += 2
+    # Each cut frame publishes right behind the frame before it
+    for count in range(rule_shots(build, head.config) + 1):
+        head.cut_first(count)
+        head.whole()
 
     # Two cuts in a row
-    builder.unpolled_frame(0, frames - 1)
-    builder.unpolled_frame(0, frames)
-    open_shots(builder, 0, dense_shots(rng, build, 3), frame_start=True)
-    open_shots(builder, 0, dense_shots(rng, build, 2), frame_start=True)
-    full_frame(builder, 0, config)
-    return builder.scene()
+    head.cut_first(3)
+    head.cut_first(2)
+    head.whole()
+    return head.scene()
+
+
+def build_cut_shots_later(build, seed):
+    """Frames cut after every shot count of group 1, from right after the
+    group end of group 0 to the last shot of group 1 without its group end."""
+    builder, head = two_group_head("cut_shots_later", build, seed)
+    head.whole()
+    for count in range(rule_shots(build, head.config) + 1):
+        head.cut_later(count)
+        head.whole()
+    return head.scene()
