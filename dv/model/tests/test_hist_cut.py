@@ -9,7 +9,7 @@ import pytest
 from bsu_model.model import beat_cycles
 
 from bsu_hist_model.arith import scan_lane
-from bsu_hist_model.build import Build
+from bsu_hist_model.build import HIT_FIFO_DEPTH, Build
 from bsu_hist_model.config import Config
 from bsu_hist_model.fifo import FifoBounds, Sink, group_interval
 from bsu_hist_model.ingress import FRAME_START, GROUP_END, SHOT_END
@@ -21,8 +21,9 @@ from bsu_hist_model.scenes.builder import HIT, SceneBuilder
 
 DEFAULT = Build()
 BUILDS = [DEFAULT, Build(1, 8, 256, 1, 64), Build(4, 32, 1024, 4, 1024)]
-SMALL = ["cut_reference", "cut_dense"]
-LONG = ["cut_shots", "cut_shots_later"]
+SMALL = ["cut_reference", "cut_dense", "cut_end_starts",
+         "cut_chain_end_starts", "cut_run"]
+LONG = ["cut_shots", "cut_shots_later", "cut_chain"]
 NAMES = SMALL + LONG
 
 
@@ -96,6 +97,11 @@ def expected_cuts(name, build):
         "cut_shots": [(0, count) for count in range(shots + 1)]
         + [(0, 3), (0, 2)],
         "cut_shots_later": [(1, count) for count in range(shots + 1)],
+        "cut_end_starts": [(1, 0), (0, 0)],
+        "cut_chain": [(0, cut.CHAIN_SHOTS)] * cut.CHAIN_RUNS,
+        "cut_chain_end_starts": [(0, cut.CHAIN_SHOTS)] * build.group
+        + [(1, 1), (0, 0)],
+        "cut_run": [(0, 1)] * sum(cut.RUN_CUTS),
     }[name]
 
 
@@ -250,7 +256,10 @@ def check_next_frames(scene, cuts):
 @pytest.mark.parametrize("build", BUILDS, ids=lambda b: b.tag())
 @pytest.mark.parametrize("name", SMALL)
 def test_stray_and_lost_hits_change_the_next_frame(name, build):
-    check_next_frames(scene_of(name, build), 1)
+    scene = scene_of(name, build)
+    runs = {"cut_run": len(cut.RUN_CUTS),
+            "cut_chain_end_starts": build.group // 2 + 1}
+    check_next_frames(scene, runs.get(name, 1))
 
 
 @pytest.mark.parametrize("name", LONG)
@@ -325,6 +334,55 @@ def test_every_shot_count_is_cut(build):
     assert frames[frames.index(after_end) + 1].start == after_end.ends[0] + 1
     assert last_shot.shots == shots
     assert last_shot.last - last_shot.ends[0] == shots * build.group
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda b: b.tag())
+def test_end_starts_on_the_next_two_cycles(build):
+    for name, between in (("cut_end_starts", 0),
+                          ("cut_chain_end_starts", build.group)):
+        frames = frames_of(scene_of(name, build))
+        end = frames[-3].ends[-1]
+        assert frames[-3].sealed == 1
+        assert frames[-2].start == end + between + 1
+        assert frames[-2].beats == 1
+        assert frames[-1].start == end + between + 2
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda b: b.tag())
+def test_chain_has_a_hit_every_cycle(build):
+    scene = scene_of("cut_chain", build)
+    beats = head_beats(scene)
+    cycles = [cycle for cycle, _ in beats]
+    assert cycles == list(range(cycles[0], cycles[-1] + 1))
+    assert all(beat.tdata & HIT for _, beat in beats)
+
+    # Each cut frame is 80 beats at GROUP 16, and the group ends across it
+    # are 80 cycles further apart than within a frame
+    ends = group_ends(scene)
+    gaps = {after - before for before, after in zip(ends, ends[1:])}
+    assert gaps == {38 * build.group, (38 + cut.CHAIN_SHOTS) * build.group}
+    # One entry per cut would fill the hit FIFO
+    assert len(cuts_of(scene)) > HIT_FIFO_DEPTH
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda b: b.tag())
+def test_run_follows_the_group_end_before_its_cuts(build):
+    scene = scene_of("cut_run", build)
+    interval = group_interval(build, scene_config(scene))
+    frames = frames_of(scene)
+    runs = []
+    number = 1
+    while number < len(frames):
+        before = frames[number - 1].ends[-1]
+        cuts = 0
+        while frames[number + cuts].sealed == 0:
+            cuts += 1
+        assert frames[number].start == before + 1
+        assert frames[number + cuts].ends[0] == before + interval
+        runs.append(cuts)
+        number += cuts + 1
+    assert runs == list(cut.RUN_CUTS)
+    assert min(runs[1:]) >= 3
 
 
 @pytest.mark.parametrize("name", SMALL)

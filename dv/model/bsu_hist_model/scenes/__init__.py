@@ -31,6 +31,10 @@ SCENES = {
     "cut_dense": cut.build_cut_dense,
     "cut_shots": cut.build_cut_shots,
     "cut_shots_later": cut.build_cut_shots_later,
+    "cut_end_starts": cut.build_cut_end_starts,
+    "cut_chain": cut.build_cut_chain,
+    "cut_chain_end_starts": cut.build_cut_chain_end_starts,
+    "cut_run": cut.build_cut_run,
 }
 
 

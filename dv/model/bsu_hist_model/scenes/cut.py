@@ -12,6 +12,15 @@ LOW_STAMP = 40
 # Share of a whole frame's hits that come from the lane's surface
 SURFACE_SHARE = 0.6
 
+# Runs of a cut frame and a whole frame in cut_chain, more than the hit
+# FIFO has entries
+CHAIN_RUNS = 72
+CHAIN_SHOTS = 5
+
+# Frames cut in a row in the runs of cut_run
+RUN_CUTS = (2, 3, 4, 5)
+
+
 def surface_stamp(build, lane):
     """Timestamp of a lane's surface, late in the gate.
 
@@ -131,6 +140,21 @@ class CutHead:
         full_frame(self.builder, self.head, self.config, density)
         self.frames += 1
 
+    def exact(self, first_end):
+        """A whole frame with its group ends exactly the rule apart, the
+        first in cycle first_end."""
+        build = self.builder.build
+        interval = group_interval(build, self.config)
+        groups = self.config.cols // build.group
+        end = first_end
+        for row in range(self.config.rows):
+            for number in range(groups):
+                exact_group(self.builder, self.head, end,
+                            frame_start=(row, number) == (0, 0),
+                            line_end=number == groups - 1)
+                end += interval
+        self.frames += 1
+
     def cut_first(self, shots, density=1.0):
         """A frame start and shots of group 0, then the next frame start."""
         self.builder.unpolled_frame(self.head, self.frames - 1)
@@ -243,4 +267,56 @@ def build_cut_shots_later(build, seed):
     for count in range(rule_shots(build, head.config) + 1):
         head.cut_later(count)
         head.whole()
+    return head.scene()
+
+
+def build_cut_end_starts(build, seed):
+    """A group end, then frame starts on the next two cycles."""
+    builder, head = two_group_head("cut_end_starts", build, seed)
+    head.whole()
+
+    # Group 0 sealed, then a frame of one beat that ends no shot
+    head.cut_later(0)
+    head.cut_first(0)
+    head.whole()
+    return head.scene()
+
+
+def build_cut_chain(build, seed):
+    """Frames cut after five shots, each followed at once by a whole frame,
+    with a hit in every cycle."""
+    builder, head = two_group_head("cut_chain", build, seed)
+    head.whole()
+    for _ in range(CHAIN_RUNS):
+        head.cut_first(CHAIN_SHOTS)
+        head.whole()
+    return head.scene()
+
+
+def build_cut_chain_end_starts(build, seed):
+    """GROUP earlier cuts in pairs, then a group end and one shot followed
+    by frame starts on two cycles in a row."""
+    builder, head = two_group_head("cut_chain_end_starts", build, seed)
+    head.whole()
+    for _ in range(build.group // 2):
+        head.cut_first(CHAIN_SHOTS)
+        head.cut_first(CHAIN_SHOTS)
+        head.whole()
+    head.cut_later(1)
+    head.cut_first(0)
+    head.whole()
+    return head.scene()
+
+
+def build_cut_run(build, seed):
+    """Several frames cut in a row after a group end, and a frame whose first
+    group end comes exactly the rule's interval after that group end."""
+    builder, head = two_group_head("cut_run", build, seed)
+    interval = group_interval(build, head.config)
+    head.exact(builder.streams[0].next_cycle + interval - 1)
+    for cuts in RUN_CUTS:
+        start = head.last_end()
+        for _ in range(cuts):
+            head.cut_first(1)
+        head.exact(start + interval)
     return head.scene()
