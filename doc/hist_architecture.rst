@@ -44,6 +44,11 @@ the FIFOs are full. The seal of a discard group also carries the frame's
 ingress counts and its cause, which is how an aborted frame reaches the
 statistics.
 
+A frame start that cuts a frame puts the seal of the cut frame and its own hit
+into one entry, seal first. The hit FIFO thus takes at most one entry a cycle,
+which is what the accumulator takes, so a cut leaves no entry behind even while
+the head sends a hit every cycle.
+
 The committed configuration lives here. At an accepted frame start with
 ``ARM`` set, the shadow from the register file is copied in the check cycle of
 the frame-start beat, and that beat is already judged with the new values.
@@ -76,11 +81,11 @@ the proofs cover.
 A discard group does not hold a bank at all. Its seal clears the live bits of
 the fill bank in the same cycle and drops the group's hits that are still in
 the read-modify-write pipeline, so none of them is written or forwarded later.
-The same bank then fills with the next group from the next cycle, and no cycle
-of the hit FIFO is lost. For example, when a frame is cut after six shots and
-the next frame starts in the following cycle, the next frame's first hit is
-taken as it arrives, even while the scan is still busy with the group sealed
-before the cut.
+The same bank then fills with the next group at once, starting with the hit
+that shares the seal's entry, and no cycle of the hit FIFO is lost. For
+example, when a frame is cut after six shots by the next frame start, that
+frame start's hit is taken in the cycle of the seal, even while the scan is
+still busy with the group sealed before the cut.
 
 Every seal, kept or discard, also queues its descriptor in the group queue,
 which holds ``GROUP_QUEUE_DEPTH`` (4) groups. The queue sends the groups to

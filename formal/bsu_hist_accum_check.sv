@@ -81,9 +81,11 @@ module bsu_hist_accum_check
   end
 
   // Hits to the watched word in the open group
+  // The hit of an entry with a discard seal comes after the seal, so it opens the next group.
   logic                watch_hit;
   logic                seal;
   logic                discard_seal;
+  logic                group_hit;
   logic [HCOUNT_W-1:0] open_count_q;
   logic [HCOUNT_W-1:0] sealed_count;
 
@@ -91,14 +93,15 @@ module bsu_hist_accum_check
                      entry_i.bin == watch_bin_i;
   assign seal = entry_pop && entry_i.seal;
   assign discard_seal = seal && entry_desc_i.discard;
-  assign sealed_count = (watch_hit && open_count_q != COUNT_MAX) ? open_count_q + 1'b1 :
+  assign group_hit = watch_hit && !discard_seal;
+  assign sealed_count = (group_hit && open_count_q != COUNT_MAX) ? open_count_q + 1'b1 :
                         open_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_count_q <= '0;
     end else if (seal) begin
-      open_count_q <= '0;
+      open_count_q <= HCOUNT_W'(discard_seal && watch_hit);
     end else begin
       open_count_q <= sealed_count;
     end
@@ -341,9 +344,8 @@ module bsu_hist_accum_check
       if (state[fill_bank] != BANK_FILL) h_open_idle : assert (open_count_q == '0);
       if (discarded_q) begin
         h_discarded :
-        assert (state[fill_bank] == BANK_FILL && open_count_q == '0 &&
+        assert (state[fill_bank] == BANK_FILL && open_count_q == HCOUNT_W'(pending1[fill_bank]) &&
                               u_accum.live_q[fill_bank] == '0 &&
-                              !(u_accum.hit1_q && u_accum.bank1_q == fill_bank) &&
                               !(u_accum.hit2_q && u_accum.bank2_q == fill_bank) &&
                               !(u_accum.hit3_q && u_accum.bank3_q == fill_bank));
       end
@@ -433,17 +435,20 @@ module bsu_hist_accum_check
   // Reachability
   logic forwarded_q;
   logic refilled_q;
+  logic shared_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forwarded_q <= 1'b0;
       refilled_q  <= 1'b0;
+      shared_q    <= 1'b0;
     end else begin
       if (u_accum.hit1_q && u_accum.hit2_q && u_accum.bank1_q == u_accum.bank2_q &&
           u_accum.bin1_q == u_accum.bin2_q) begin
         forwarded_q <= 1'b1;
       end
       if (discard_seal && sealed_count != '0) refilled_q <= 1'b1;
+      if (discard_seal && sealed_count != '0 && watch_hit) shared_q <= 1'b1;
     end
   end
 
@@ -456,6 +461,8 @@ module bsu_hist_accum_check
       cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
              queue_count_q[0] == 8'd1 && refilled_q);
       cover (entry_valid_i && entry_i.seal && 32'(queue_level_q) == DEPTH);
+      cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
+             queue_count_q[0] == 8'd1 && shared_q);
     end
   end
 

@@ -3,8 +3,9 @@
 // and a hit to a word still in flight takes the pipeline's copy. A live bit per word in
 // flops makes a word read as zero until its first hit, so a bank is cleared in one cycle:
 // after the scan has read it, or at the seal of a discard group, and the next group fills
-// it at once. Every sealed group waits in a queue and goes to the scan in seal order, a
-// discard group as one empty word.
+// it at once, starting with the hit that may share the discard seal's entry. Every sealed
+// group waits in a queue and goes to the scan in seal order, a discard group as one empty
+// word.
 
 `include "bsu_assert.svh"
 
@@ -178,7 +179,7 @@ module bsu_hist_accum
 
   // Live bits
   // A clear wins over a hit write of the same cycle, which can only be a write of the
-  // discard group being sealed.
+  // discard group being sealed. The next group's first hit writes two cycles later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '{default: '0};
@@ -213,14 +214,15 @@ module bsu_hist_accum
 
   // Hit pipeline control
   // A discard seal drops its group's hits still in the pipeline, so that none of them is
-  // written or forwarded into the next group, which fills the bank from the next cycle.
+  // written or forwarded into the next group. A hit in the seal's own entry is already
+  // the next group's and goes on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit1_q <= 1'b0;
       hit2_q <= 1'b0;
       hit3_q <= 1'b0;
     end else begin
-      hit1_q <= hit_read && !discard_seal;
+      hit1_q <= hit_read;
       hit2_q <= hit1_q && !(discard_seal && bank1_q == fill_bank_q);
       hit3_q <= hit2_q && !(discard_seal && bank2_q == fill_bank_q);
     end
@@ -249,11 +251,13 @@ module bsu_hist_accum
     if (count2_q[lane2_q] != COUNT_MAX) sum2[lane2_q] = count2_q[lane2_q] + HCOUNT_W'(1);
   end
 
+  // A discard seal clears the live bits at the end of its cycle, so the hit of its own
+  // entry must not see them.
   always_ff @(posedge clk_i) begin
     bank1_q  <= fill_bank_q;
     lane1_q  <= SEL_W'(entry_i.lane);
     bin1_q   <= ADDR_W'(entry_i.bin);
-    live1_q  <= live_q[fill_bank_q][ADDR_W'(entry_i.bin)];
+    live1_q  <= live_q[fill_bank_q][ADDR_W'(entry_i.bin)] && !discard_seal;
     bank2_q  <= bank1_q;
     lane2_q  <= lane1_q;
     bin2_q   <= bin1_q;
@@ -384,19 +388,23 @@ module bsu_hist_accum
 
 `ifndef BSU_ASSERTIONS_OFF
   // Reference counts of both banks, checked on every word the stream reads
-  word_t ref_q[2][BINS];
+  // A hit that shares a discard seal's entry counts from zero in the bank the seal clears.
+  word_t                ref_q         [2][BINS];
+  logic  [HCOUNT_W-1:0] ref_hit_count;
+
+  assign ref_hit_count = discard_seal ? '0 :
+      ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_q <= '{default: '{default: '0}};
     end else begin
-      if (hit_read &&
-          ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] != COUNT_MAX) begin
-        ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] <=
-            ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] + HCOUNT_W'(1);
-      end
       for (int unsigned b = 0; b < 2; b++) begin
         if (bank_clear[b]) ref_q[b] <= '{default: '0};
+      end
+      if (hit_read && ref_hit_count != COUNT_MAX) begin
+        ref_q[fill_bank_q][ADDR_W'(entry_i.bin)][SEL_W'(entry_i.lane)] <=
+            ref_hit_count + HCOUNT_W'(1);
       end
     end
   end
@@ -408,7 +416,8 @@ module bsu_hist_accum
   `BSU_ASSERT(a_read_port_single, !(hit_read && reading_q && fill_bank_q == scan_bank_q), clk_i,
               rst_ni)
 
-  // Forwarding never crosses a clear of its bank
+  // Forwarding never crosses a clear of its bank. A hit popped with a discard seal
+  // comes after that seal's clear.
   logic [1:0] clear1_q;
   logic [1:0] clear2_q;
 
@@ -422,10 +431,11 @@ module bsu_hist_accum
     end
   end
 
-  `BSU_ASSERT(
-      a_forward_same_group,
-      (hit1_q && ((hit2_q && bank2_q == bank1_q) || (hit3_q && bank3_q == bank1_q))) |-> !clear1_q[bank1_q] && !clear2_q[bank1_q],
-      clk_i, rst_ni)
+  `BSU_ASSERT(a_forward_next_same_group,
+              (hit1_q && hit2_q && bank2_q == bank1_q) |-> !clear1_q[bank1_q], clk_i, rst_ni)
+  `BSU_ASSERT(a_forward_second_same_group,
+              (hit1_q && hit3_q && bank3_q == bank1_q) |-> !clear1_q[bank1_q] && !clear2_q[bank1_q],
+              clk_i, rst_ni)
 
   // Descriptors in seal order, for the words that follow
   localparam int unsigned INDEX_W = $clog2(GROUP_QUEUE_DEPTH);
@@ -523,6 +533,7 @@ module bsu_hist_accum
   `BSU_COVER(c_wait_for_bank, entry_valid_i && !pop, clk_i, rst_ni)
   `BSU_COVER(c_stream_after_stream, stream_start && $past(scan_end, 2), clk_i, rst_ni)
   `BSU_COVER(c_fill_after_discard, hit_read && $past(discard_seal), clk_i, rst_ni)
+  `BSU_COVER(c_fill_with_discard, hit_read && discard_seal, clk_i, rst_ni)
   `BSU_COVER(c_discard_before_sealed, discard_start && state_q[scan_bank_q] == BANK_SEALED, clk_i,
              rst_ni)
   `BSU_COVER(c_seal_waits_for_queue,

@@ -1,4 +1,4 @@
-// Hit FIFO of one head: flop FIFO with show-ahead read and two push ports
+// Hit FIFO of one head: flop FIFO with show-ahead read
 
 `include "bsu_assert.svh"
 
@@ -12,10 +12,8 @@ module bsu_hist_hit_fifo
     // verilator lint_off SYNCASYNCNET
     input  logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                             first_push_i,
-    input  hit_entry_t                       first_data_i,
-    input  logic                             second_push_i,
-    input  hit_entry_t                       second_data_i,
+    input  logic                             push_i,
+    input  hit_entry_t                       data_i,
     input  logic                             pop_i,
     output hit_entry_t                       data_o,
     output logic                             empty_o,
@@ -34,23 +32,13 @@ module bsu_hist_hit_fifo
   logic       [  PTR_W-1:0] write_ptr_q;
   logic       [  PTR_W-1:0] read_ptr_q;
   logic       [LEVEL_W-1:0] count_q;
-  logic       [LEVEL_W-1:0] push_count;
   logic                     pop;
-  logic                     write_low;
-  logic                     write_high;
-  hit_entry_t               low_data;
 
-  assign empty_o    = (count_q == '0);
-  assign count_o    = count_q;
-  assign data_o     = slots_q[read_ptr_q];
+  assign empty_o = (count_q == '0);
+  assign count_o = count_q;
+  assign data_o  = slots_q[read_ptr_q];
 
-  assign pop        = pop_i && !empty_o;
-  assign push_count = LEVEL_W'(first_push_i) + LEVEL_W'(second_push_i);
-
-  // A lone push of either port goes to the next free slot
-  assign write_low  = first_push_i || second_push_i;
-  assign write_high = first_push_i && second_push_i;
-  assign low_data   = first_push_i ? first_data_i : second_data_i;
+  assign pop     = pop_i && !empty_o;
 
   // Pointers and fill level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,32 +47,30 @@ module bsu_hist_hit_fifo
       read_ptr_q  <= '0;
       count_q     <= '0;
     end else begin
-      write_ptr_q <= write_ptr_q + PTR_W'(push_count);
+      if (push_i) begin
+        write_ptr_q <= write_ptr_q + PTR_W'(1);
+      end
       if (pop) begin
         read_ptr_q <= read_ptr_q + PTR_W'(1);
       end
-      count_q <= count_q + push_count - LEVEL_W'(pop);
+      count_q <= count_q + LEVEL_W'(push_i) - LEVEL_W'(pop);
     end
   end
 
   // Storage
   always_ff @(posedge clk_i) begin
-    if (write_low) begin
-      slots_q[write_ptr_q] <= low_data;
-    end
-    if (write_high) begin
-      slots_q[write_ptr_q+PTR_W'(1)] <= second_data_i;
+    if (push_i) begin
+      slots_q[write_ptr_q] <= data_i;
     end
   end
 
-  `BSU_ASSERT(a_no_overflow, (32'(count_q) + 32'(push_count)) <= DEPTH, clk_i, rst_ni)
+  `BSU_ASSERT(a_no_overflow, (32'(count_q) + 32'(push_i)) <= DEPTH, clk_i, rst_ni)
   `BSU_ASSERT(a_no_pop_when_empty, pop_i |-> !empty_o, clk_i, rst_ni)
   `BSU_ASSERT(a_level_in_range, 32'(count_q) <= DEPTH, clk_i, rst_ni)
   `BSU_ASSERT(a_head_stable, (!empty_o && !pop_i) |=> $stable(data_o), clk_i, rst_ni)
-  `BSU_ASSERT_KNOWN(a_controls_known, {first_push_i, second_push_i, pop_i}, clk_i, rst_ni)
+  `BSU_ASSERT_KNOWN(a_controls_known, {push_i, pop_i}, clk_i, rst_ni)
   `BSU_ASSERT(a_head_known, !empty_o |-> !$isunknown(data_o), clk_i, rst_ni)
 
-  `BSU_COVER(cov_double_push, write_high, clk_i, rst_ni)
   `BSU_COVER(cov_full, 32'(count_q) == DEPTH, clk_i, rst_ni)
 
 endmodule

@@ -3,8 +3,8 @@
 // committed geometry, push accepted hits and group seals into the hit FIFO with a
 // descriptor per seal, and seal the open group as a discard group when the frame aborts.
 // The committed configuration lives here and takes the armed shadow at a frame start.
-// Pushes leave from a register stage a cycle after the check, and the room rule counts
-// the entries waiting there as already queued.
+// Pushes leave from a register stage a cycle after the check, one hit FIFO entry a cycle,
+// and the room rule counts the entry waiting there as already queued.
 
 `include "bsu_assert.svh"
 
@@ -53,9 +53,9 @@ module bsu_hist_ingress
   localparam int unsigned SEGMENTS = STAT_W / SEGMENT_W;
   localparam logic [SEGMENT_W-1:0] SEGMENT_NEAR_FULL = SEGMENT_W'((1 << SEGMENT_W) - 2);
 
-  // A beat needs two free places, and three when an abort seal goes in before it
-  localparam logic [HIT_LEVEL_W-1:0] HIT_ROOM_LEVEL = HIT_LEVEL_W'(HIT_FIFO_DEPTH - 2);
-  localparam logic [DESC_LEVEL_W-1:0] DESC_ROOM_LEVEL = DESC_LEVEL_W'(DESC_FIFO_DEPTH - 2);
+  // Highest fill that still leaves the place for an abort
+  localparam logic [HIT_LEVEL_W-1:0] HIT_LEFT_LEVEL = HIT_LEVEL_W'(HIT_FIFO_DEPTH - 1);
+  localparam logic [DESC_LEVEL_W-1:0] DESC_LEFT_LEVEL = DESC_LEVEL_W'(DESC_FIFO_DEPTH - 1);
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -130,9 +130,8 @@ module bsu_hist_ingress
   logic       [ DESC_LEVEL_W-1:0]             desc_count;
   logic       [  HIT_LEVEL_W-1:0]             hit_level;
   logic       [ DESC_LEVEL_W-1:0]             desc_level;
-  logic       [              1:0]             hit_waiting;
-  logic       [              3:0]             hit_below;
-  logic       [              2:0]             desc_below;
+  logic       [              2:1]             hit_fits;
+  logic       [              3:0]             desc_fits;
   logic                                       start_room;
   logic                                       beat_room;
 
@@ -160,16 +159,17 @@ module bsu_hist_ingress
   // Queue pushes
   logic                                       beat_push;
   logic                                       seal_push;
-  hit_entry_t                                 abort_entry;
-  hit_entry_t                                 beat_entry;
+  logic                                       entry_push;
   desc_t                                      stage_desc;
   desc_t                                      desc_push_data;
   logic                                       desc_push;
 
   // Push stage
-  logic                                       abort_stage_q;
-  logic                                       beat_stage_q;
-  hit_entry_t                                 beat_stage_entry_q;
+  logic                                       entry_stage_q;
+  logic                                       hit_stage_q;
+  logic       [       LANE_W-1:0]             lane_stage_q;
+  logic       [        BIN_W-1:0]             bin_stage_q;
+  hit_entry_t                                 stage_entry;
   logic                                       desc_stage_q;
   logic                                       desc_stage_abort_q;
   desc_t                                      desc_stage_data_q;
@@ -241,24 +241,24 @@ module bsu_hist_ingress
   assign row_last = (row_q == last_row_q);
 
   // Room at the start of the cycle, with the entries waiting in the push stage counted
-  // as queued. A truncating frame start counts after the seal of the frame it ends,
-  // which takes one place of each FIFO first. We compare the FIFO levels against every
-  // possible number of waiting entries to keep an adder off the decode.
-  assign hit_waiting = 2'(abort_stage_q) + 2'(beat_stage_q);
-
+  // as queued: n more entries fit when they leave one place of the FIFO for an abort. A
+  // frame start counts as a hit entry whether or not it has a hit, and as a descriptor.
+  // The seal of a frame it truncates shares that entry but needs a descriptor of its own.
+  // We compare the FIFO levels against every possible number of entries to keep an adder
+  // off the decode.
   always_comb begin
-    for (int n = 0; n < 4; n++) begin
-      hit_below[n] = (hit_count <= HIT_ROOM_LEVEL - HIT_LEVEL_W'(n));
+    for (int n = 1; n < 3; n++) begin
+      hit_fits[n] = (hit_count <= HIT_LEFT_LEVEL - HIT_LEVEL_W'(n));
     end
-    for (int n = 0; n < 3; n++) begin
-      desc_below[n] = (desc_count <= DESC_ROOM_LEVEL - DESC_LEVEL_W'(n));
+    for (int n = 0; n < 4; n++) begin
+      desc_fits[n] = (desc_count <= DESC_LEFT_LEVEL - DESC_LEVEL_W'(n));
     end
   end
 
-  assign start_room = in_frame ?
-      hit_below[hit_waiting+2'(1)] && desc_below[2'(desc_stage_q)+2'(1)] :
-      hit_below[hit_waiting] && desc_below[2'(desc_stage_q)];
-  assign beat_room = hit_below[hit_waiting] && (!ends_group || desc_below[2'(desc_stage_q)]);
+  assign start_room = hit_fits[2'(entry_stage_q)+2'(1)] &&
+                      desc_fits[2'(desc_stage_q)+2'(in_frame)+2'(1)];
+  assign beat_room = hit_fits[2'(entry_stage_q)+2'(1)] &&
+                     (!ends_group || desc_fits[2'(desc_stage_q)+2'(1)]);
 
   // Hit judgement. Only a frame start can commit, so it alone looks at the shadow shift.
   assign bin_shift = (arm_i && in_user_q.frame_start) ? shadow_i.bin_shift : committed_q.bin_shift;
@@ -451,26 +451,17 @@ module bsu_hist_ingress
   end
 
   // Hit FIFO entries
-  assign beat_push = judged && (hit_accept || ends_group);
-
-  always_comb begin
-    abort_entry      = '0;
-    abort_entry.seal = 1'b1;
-
-    beat_entry       = '0;
-    beat_entry.hit   = hit_accept;
-    beat_entry.seal  = ends_group;
-    if (hit_accept) begin
-      beat_entry.lane = in_lane_q;
-      beat_entry.bin  = BIN_W'(in_time_q >> bin_shift);
-    end
-  end
+  // The seal of a frame cut by a frame start and the hit of that frame start share one
+  // entry, seal first. The accumulator takes one entry a cycle, so a second entry would
+  // stay behind for as long as the head sends a hit every cycle.
+  assign beat_push  = judged && (hit_accept || ends_group);
+  assign entry_push = abort || beat_push;
 
   // Descriptors. The seal of an aborted frame takes the configuration the frame ran
   // with, even when the frame start that ends it commits a new one. The counts are
   // filled in at the push stage.
-  assign seal_push = beat_accept && ends_group;
-  assign desc_push = abort || seal_push;
+  assign seal_push  = beat_accept && ends_group;
+  assign desc_push  = abort || seal_push;
 
   // Only a few fields differ between a seal and an abort, so the abort decision, which
   // comes late, selects no more than those.
@@ -495,13 +486,13 @@ module bsu_hist_ingress
   // Push stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_stage_q      <= 1'b0;
-      beat_stage_q       <= 1'b0;
+      entry_stage_q      <= 1'b0;
+      hit_stage_q        <= 1'b0;
       desc_stage_q       <= 1'b0;
       desc_stage_abort_q <= 1'b0;
     end else begin
-      abort_stage_q      <= abort;
-      beat_stage_q       <= beat_push;
+      entry_stage_q      <= entry_push;
+      hit_stage_q        <= beat_push && hit_accept;
       desc_stage_q       <= desc_push;
       desc_stage_abort_q <= abort;
     end
@@ -510,10 +501,22 @@ module bsu_hist_ingress
   // The data registers load on any beat or frame, not on the late push decision
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
-      beat_stage_entry_q <= beat_entry;
+      lane_stage_q <= in_lane_q;
+      bin_stage_q  <= BIN_W'(in_time_q >> bin_shift);
     end
     if (in_frame) begin
       desc_stage_data_q <= stage_desc;
+    end
+  end
+
+  // Entry of the push stage. Every seal pushes a descriptor in the same cycle.
+  always_comb begin
+    stage_entry      = '0;
+    stage_entry.hit  = hit_stage_q;
+    stage_entry.seal = desc_stage_q;
+    if (hit_stage_q) begin
+      stage_entry.lane = lane_stage_q;
+      stage_entry.bin  = bin_stage_q;
     end
   end
 
@@ -527,16 +530,14 @@ module bsu_hist_ingress
   bsu_hist_hit_fifo #(
       .DEPTH(HIT_FIFO_DEPTH)
   ) u_hit_fifo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .first_push_i (abort_stage_q),
-      .first_data_i (abort_entry),
-      .second_push_i(beat_stage_q),
-      .second_data_i(beat_stage_entry_q),
-      .pop_i        (entry_pop_i),
-      .data_o       (entry_o),
-      .empty_o      (hit_empty),
-      .count_o      (hit_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (entry_stage_q),
+      .data_i (stage_entry),
+      .pop_i  (entry_pop_i),
+      .data_o (entry_o),
+      .empty_o(hit_empty),
+      .count_o(hit_count)
   );
 
   assign desc_pop = entry_pop_i && entry_o.seal;
@@ -579,22 +580,22 @@ module bsu_hist_ingress
   assign discarding_o  = discarding_q;
 
   // Queue rules
-  assign hit_level  = hit_count + HIT_LEVEL_W'(hit_waiting);
+  assign hit_level  = hit_count + HIT_LEVEL_W'(entry_stage_q);
   assign desc_level = desc_count + DESC_LEVEL_W'(desc_stage_q);
 
-  `BSU_ASSERT(a_hit_reserve, beat_push |-> (hit_level + HIT_LEVEL_W'(abort)) <= HIT_ROOM_LEVEL,
-              clk_i, rst_ni)
-  `BSU_ASSERT(a_desc_reserve, seal_push |-> (desc_level <= DESC_ROOM_LEVEL), clk_i, rst_ni)
+  `BSU_ASSERT(a_hit_reserve, (beat_push || start_accept) |-> (hit_level < HIT_LEFT_LEVEL), clk_i,
+              rst_ni)
+  `BSU_ASSERT(a_desc_reserve,
+              (seal_push || (abort && start_accept)) |-> (desc_level < DESC_LEFT_LEVEL), clk_i,
+              rst_ni)
   `BSU_ASSERT(a_desc_no_overflow, desc_stage_q |-> !desc_full, clk_i, rst_ni)
   `BSU_ASSERT(a_one_desc_push, !(abort && seal_push), clk_i, rst_ni)
   `BSU_ASSERT(a_frame_leaves_place,
               in_frame |-> (32'(hit_level) < HIT_FIFO_DEPTH) && (32'(desc_level) < DESC_FIFO_DEPTH),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_double_push_is_start, (abort && beat_push) |-> start_accept, clk_i, rst_ni)
+  `BSU_ASSERT(a_shared_entry_is_start, (abort && beat_push) |-> start_accept, clk_i, rst_ni)
   `BSU_ASSERT(a_pop_valid, entry_pop_i |-> entry_valid_o, clk_i, rst_ni)
-  `BSU_ASSERT(a_stage_pairs,
-              (abort_stage_q || (beat_stage_q && beat_stage_entry_q.seal)) == desc_stage_q, clk_i,
-              rst_ni)
+  `BSU_ASSERT(a_seal_in_entry, (desc_stage_q || hit_stage_q) |-> entry_stage_q, clk_i, rst_ni)
   `BSU_ASSERT(a_seal_has_desc, (entry_valid_o && entry_o.seal) |-> !desc_empty, clk_i, rst_ni)
 
   // Commit

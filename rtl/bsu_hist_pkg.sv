@@ -139,7 +139,8 @@ package bsu_hist_pkg;
     in_stats_t          stats;
   } desc_t;
 
-  // Hit FIFO entry: a hit, a seal after it, or both
+  // Hit FIFO entry: a hit, a seal, or both. A kept group's seal follows the hit, and a
+  // discard group's seal comes first, so that the hit opens the next group.
   typedef struct packed {
     logic              hit;
     logic [LANE_W-1:0] lane;

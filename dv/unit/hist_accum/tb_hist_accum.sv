@@ -12,7 +12,7 @@ module tb_hist_accum;
   // First word at most this many cycles after the seal, the previous last word or scan ready
   localparam int unsigned START_LATENCY = 8;
   localparam int unsigned STALL_LIMIT = 16 * BINS + 1000;
-  // Places of the hit FIFO that a beat needs, one being kept for an abort
+  // Places of the hit FIFO that a beat or a frame start needs, one being kept for an abort
   localparam int unsigned BEAT_ROOM = 2;
   // Scan of a kept group after its last word, and of a discard group after its word
   localparam int unsigned WINDOW = 8;
@@ -30,10 +30,7 @@ module tb_hist_accum;
   } queued_t;
 
   // Arrival of an entry at the hit FIFO in timed feeding, from the start of the scene
-  typedef struct {
-    int unsigned at;
-    bit          abort;
-  } arrival_t;
+  typedef struct {int unsigned at;} arrival_t;
 
   typedef enum int {
     FEED_BURST,
@@ -177,6 +174,8 @@ module tb_hist_accum;
   int unsigned discard_groups = 0;
   int unsigned discard_refills = 0;
   int unsigned same_word_after_discard = 0;
+  int unsigned shared_entries = 0;
+  int unsigned same_word_shared = 0;
   int unsigned queue_waits = 0;
   logic        popped_hit_valid;
   int unsigned popped_hit_bin;
@@ -326,10 +325,27 @@ module tb_hist_accum;
       discard_refills++;
       if (discard_hit_valid && int'(popped.entry.bin) == discard_hit_bin) same_word_after_discard++;
     end
+    if (popped.entry.seal && popped.desc.discard && popped.entry.hit) begin
+      shared_entries++;
+      if (popped_hit_valid && int'(popped.entry.bin) == popped_hit_bin) same_word_shared++;
+    end
     hist_valid[0] = 1'b1;
     hist_hit[0]   = popped.entry.hit;
     hist_seal[0]  = popped.entry.seal;
     hist_bin[0]   = int'(popped.entry.bin);
+    // A discard seal comes before the hit of its entry
+    if (popped.entry.seal && popped.desc.discard) begin
+      end_train();
+      sealed_count++;
+      last_seal_cycle    = cycle;
+      discard_sealed     = 1'b1;
+      discard_seal_cycle = cycle;
+      discard_hit_valid  = popped_hit_valid;
+      discard_hit_bin    = popped_hit_bin;
+      hist_seal[0]       = 1'b0;
+      hist_valid[1]      = 1'b0;
+      hist_valid[2]      = 1'b0;
+    end
     if (popped.entry.hit) begin
       int unsigned lane = int'(popped.entry.lane);
       hits_popped++;
@@ -354,18 +370,11 @@ module tb_hist_accum;
     end else begin
       end_train();
     end
-    if (popped.entry.seal) begin
+    if (popped.entry.seal && !popped.desc.discard) begin
       end_train();
       sealed_count++;
       last_seal_cycle = cycle;
-      if (popped.desc.discard) begin
-        discard_sealed     = 1'b1;
-        discard_seal_cycle = cycle;
-        discard_hit_valid  = popped_hit_valid;
-        discard_hit_bin    = popped_hit_bin;
-      end else begin
-        kept_sealed++;
-      end
+      kept_sealed++;
     end
   endfunction
 
@@ -459,8 +468,7 @@ module tb_hist_accum;
     if (feed_on && feed_mode == FEED_TIMED) begin
       // Entries arrive at the head's pace, and one without room is an overflow
       while (pending.size() > 0 && arrivals[0].at <= cycle - timed_start) begin
-        int unsigned need = arrivals[0].abort ? 1 : BEAT_ROOM;
-        if (fifo.size() + need > FIFO_DEPTH) begin
+        if (fifo.size() + BEAT_ROOM > FIFO_DEPTH) begin
           overflows++;
           if (overflows == 1) begin
             fail($sformatf(
@@ -533,19 +541,46 @@ module tb_hist_accum;
     endcase
   endfunction
 
-  function automatic void push_entry(queued_t q, int unsigned at, bit abort);
+  // The last pending entry is a discard seal that the next group's first hit may share,
+  // as the hit of the frame start that cut the frame does
+  logic shareable = 1'b0;
+
+  function automatic void push_entry(queued_t q, int unsigned at);
     arrival_t arrival;
-    arrival.at    = at;
-    arrival.abort = abort;
+    arrival.at = at;
     pending.push_back(q);
     arrivals.push_back(arrival);
+    shareable = 1'b0;
+  endfunction
+
+  function automatic void push_discard_seal(desc_t desc, int unsigned at);
+    queued_t q;
+    q.entry = random_entry();
+    q.entry.hit = 1'b0;
+    q.entry.seal = 1'b1;
+    q.desc = desc;
+    push_entry(q, at);
+    shareable = 1'b1;
+  endfunction
+
+  // A hit arriving in the cycle of a shareable seal goes into its entry
+  function automatic void push_hit_entry(int unsigned lane, int unsigned bin, logic seal,
+                                         desc_t desc, int unsigned at, logic share);
+    queued_t q;
+    if (share && shareable && pending.size() > 0 && arrivals[$].at == at) begin
+      pending[$].entry.hit = 1'b1;
+      pending[$].entry.lane = LANE_W'(lane);
+      pending[$].entry.bin = BIN_W'(bin);
+      shareable = 1'b0;
+      return;
+    end
+    q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: seal};
+    q.desc  = desc;
+    push_entry(q, at);
   endfunction
 
   function automatic void push_hit(group_c group, int unsigned lane, int unsigned bin);
-    queued_t q;
-    q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: 1'b0};
-    q.desc  = desc_t'(random_bits());
-    push_entry(q, 0, 1'b0);
+    push_hit_entry(lane, bin, 1'b0, desc_t'(random_bits()), 0, $urandom_range(1) == 0);
     group.add(lane, bin);
     last_hit_valid = 1'b1;
     last_hit_lane  = lane;
@@ -608,8 +643,13 @@ module tb_hist_accum;
       default: ;
     endcase
 
-    // Seal on the last hit or on an entry of its own
-    if (pending.size() > first_entry && $urandom_range(1) == 0) begin
+    // A kept group seals on its last hit or on an entry of its own. A discard seal comes
+    // first in its entry, so it is either alone or shares the entry with the next hit.
+    if (discard) begin
+      push_discard_seal(group.desc, 0);
+    end else if (pending.size() > first_entry && !pending[$].entry.seal && $urandom_range(
+            1
+        ) == 0) begin
       pending[$].entry.seal = 1'b1;
       pending[$].desc = group.desc;
     end else begin
@@ -617,7 +657,7 @@ module tb_hist_accum;
       q.entry.hit = 1'b0;
       q.entry.seal = 1'b1;
       q.desc = group.desc;
-      push_entry(q, 0, 1'b0);
+      push_entry(q, 0);
     end
     expected.push_back(group);
   endfunction
@@ -663,28 +703,23 @@ module tb_hist_accum;
       if ($urandom_range(9) < tenths) begin
         int unsigned lane = i % GROUP;
         int unsigned bin = $urandom_range(400, 40) % BINS;
-        q.entry = '{hit: 1'b1, lane: LANE_W'(lane), bin: BIN_W'(bin), seal: last};
-        push_entry(q, scene_time, 1'b0);
+        push_hit_entry(lane, bin, last, q.desc, scene_time, 1'b1);
         group.add(lane, bin);
       end else if (last) begin
         q.entry = random_entry();
         q.entry.hit = 1'b0;
         q.entry.seal = 1'b1;
-        push_entry(q, scene_time, 1'b0);
+        push_entry(q, scene_time);
       end
       scene_time++;
     end
     if (close) expected.push_back(group);
   endfunction
 
-  // The frame start that truncates a frame seals its open group in the same cycle
+  // The frame start that truncates a frame seals its open group in the same cycle, and its
+  // hit shares the seal's entry
   function automatic void pace_abort(group_c group);
-    queued_t q;
-    q.entry = random_entry();
-    q.entry.hit = 1'b0;
-    q.entry.seal = 1'b1;
-    q.desc = group.desc;
-    push_entry(q, scene_time, 1'b1);
+    push_discard_seal(group.desc, scene_time);
     expected.push_back(group);
   endfunction
 
@@ -698,6 +733,17 @@ module tb_hist_accum;
     scene_time += pause;
     pace_abort(cut);
     pace_beats(open_group(1'b0), shots * GROUP, tenths, 1'b1);
+  endfunction
+
+  // Complete group, then cut frames of the given beats one after another, and the next
+  // frame's complete group
+  function automatic void pace_cuts(int unsigned cuts, int unsigned cut_beats, int unsigned shots);
+    for (int unsigned c = 0; c < cuts; c++) begin
+      automatic group_c cut = open_group(1'b1);
+      pace_beats(cut, cut_beats, 10, 1'b0);
+      pace_abort(cut);
+    end
+    pace_beats(open_group(1'b0), shots * GROUP, 10, 1'b1);
   endfunction
 
   task automatic run_timed(string label);
@@ -735,6 +781,7 @@ module tb_hist_accum;
     fifo.delete();
     expected.delete();
     last_hit_valid = 1'b0;
+    shareable = 1'b0;
     idle($urandom_range(4, 1));
     skew();
     rst_raw_n = 1'b1;
@@ -828,11 +875,11 @@ module tb_hist_accum;
     end
     run_timed("cut at every shot count");
 
-    // Cuts with a hit on every beat and no idle cycle, one or two between group ends,
-    // so that a cycle lost at a cut would add up in the FIFO
+    // Cuts with a hit on every beat and no idle cycle, one or two between group ends, more
+    // than the FIFO holds, so that a cycle lost at a cut would add up to an overflow
     scene_time = 0;
     pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 10, 1'b1);
-    for (int unsigned cut = 0; cut < 40; cut++) begin
+    for (int unsigned cut = 0; cut < 2 * FIFO_DEPTH; cut++) begin
       if (cut % 2 == 1) begin
         automatic group_c first = open_group(1'b1);
         pace_beats(first, $urandom_range(2 * GROUP, 1), 10, 1'b0);
@@ -841,6 +888,12 @@ module tb_hist_accum;
       pace_cut(0, $urandom_range(2 * GROUP, 1), 10, 0, PACE_SHOTS, 10);
     end
     run_timed("cuts without idle cycles");
+
+    // Three frames of one beat cut right after a group end, while that group still streams
+    scene_time = 0;
+    pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 10, 1'b1);
+    for (int unsigned run = 0; run < 8; run++) pace_cuts(3, 1 + run % 2, PACE_SHOTS);
+    run_timed("three cuts after a group end");
 
     // Resets in the middle of traffic, each followed by an entry in the first cycle
     // after the release
@@ -881,6 +934,8 @@ module tb_hist_accum;
     if (first_cycle_pops == 0) fail("no pop in the first cycle after reset");
     if (discard_refills == 0) fail("no hit into a bank right after its discard seal");
     if (same_word_after_discard == 0) fail("no hit on a discarded word right after the cut");
+    if (shared_entries == 0) fail("no hit in the entry of a discard seal");
+    if (same_word_shared == 0) fail("no hit on a discarded word in the entry of its seal");
     if (queue_waits == 0) fail("no seal waited for the group queue");
     if (traffic_resets == 0) fail("no reset in traffic");
 
