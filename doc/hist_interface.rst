@@ -300,13 +300,12 @@ truncation is counted.
 A beat needs a hit FIFO entry when it has an accepted hit or is a group end,
 and a group end also needs a descriptor. An abort needs an entry and a
 descriptor for the seal of its open group. When a frame start truncates a
-frame, that seal and the frame start's hit share one entry. A beat finds room
-when the hit FIFO has at least two free places and, for a group end, the
-descriptor FIFO has at least two free places, counted at the start of its
-check cycle. A frame start, with or without a hit, needs the same two free
-places in the hit FIFO, and two free places in the descriptor FIFO after the
-seal of a frame it truncates has taken its own. One place of each is thereby
-always left for an abort of the frame in progress.
+frame, that seal and the frame start's hit share one entry. A frame start
+counts as needing an entry whether or not it has a hit. A beat finds room when
+each FIFO, counted at the start of its check cycle, still has a free place
+after the entries and descriptors that the beat and an abort in the same cycle
+need. One place of each is thereby always left for an abort of the frame in
+progress.
 
 The ingress checks a beat in the cycle after its transfer (its check cycle),
 with ``ENABLE`` and the configuration as they stand in that cycle. A write to

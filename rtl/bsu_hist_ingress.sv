@@ -131,7 +131,7 @@ module bsu_hist_ingress
   logic       [  HIT_LEVEL_W-1:0]             hit_level;
   logic       [ DESC_LEVEL_W-1:0]             desc_level;
   logic       [              2:1]             hit_fits;
-  logic       [              3:0]             desc_fits;
+  logic       [              2:0]             desc_fits;
   logic                                       start_room;
   logic                                       beat_room;
 
@@ -242,21 +242,19 @@ module bsu_hist_ingress
 
   // Room at the start of the cycle, with the entries waiting in the push stage counted
   // as queued: n more entries fit when they leave one place of the FIFO for an abort. A
-  // frame start counts as a hit entry whether or not it has a hit, and as a descriptor.
-  // The seal of a frame it truncates shares that entry but needs a descriptor of its own.
-  // We compare the FIFO levels against every possible number of entries to keep an adder
-  // off the decode.
+  // frame start counts as a hit entry whether or not it has a hit. The seal of a frame
+  // it truncates shares that entry but needs a descriptor of its own. We compare the
+  // FIFO levels against every possible number of entries to keep an adder off the decode.
   always_comb begin
     for (int n = 1; n < 3; n++) begin
       hit_fits[n] = (hit_count <= HIT_LEFT_LEVEL - HIT_LEVEL_W'(n));
     end
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 3; n++) begin
       desc_fits[n] = (desc_count <= DESC_LEFT_LEVEL - DESC_LEVEL_W'(n));
     end
   end
 
-  assign start_room = hit_fits[2'(entry_stage_q)+2'(1)] &&
-                      desc_fits[2'(desc_stage_q)+2'(in_frame)+2'(1)];
+  assign start_room = hit_fits[2'(entry_stage_q)+2'(1)] && desc_fits[2'(desc_stage_q)+2'(in_frame)];
   assign beat_room = hit_fits[2'(entry_stage_q)+2'(1)] &&
                      (!ends_group || desc_fits[2'(desc_stage_q)+2'(1)]);
 
