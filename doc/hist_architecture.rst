@@ -118,9 +118,10 @@ After the last bin the scan feeds W more empty bins, so a run that is still
 open at the end of the histogram closes, and then hands the lists over to the
 echo stage as a stream of items, one per echo or one per pixel without echoes.
 
-A discard group arrives as one word and skips the lanes. Their lists are empty
-after the previous group's hand-over, so the scan sends one empty item per
-pixel at once, and the echo stage drops them.
+A discard group arrives as one word and skips the lanes. The scan sends a
+single empty item that ends the group, and the echo stage drops it after it has
+closed the frame's statistics. A discard group thus holds the scan for four
+cycles, so cut frames hardly delay the next frame's groups.
 
 Echo stage
 ----------

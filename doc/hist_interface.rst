@@ -499,8 +499,8 @@ the hit FIFO. At the reference head with ``PIXEL_GAP = 58``, ``W = 8`` and
      - 1856
 
 Only accepted group ends count, so the open group of an aborted frame does
-not. Its discard group gives its bank back at the seal and takes the scan for
-about ``GROUP`` cycles. When one or two frames are cut between two group ends,
+not. Its discard group gives its bank back at the seal and passes the scan in
+about four cycles. When one or two frames are cut between two group ends,
 the frame that follows therefore keeps up as long as its group ends keep the
 rule, counted from the last group end before the cuts. For example, at
 ``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the rule's bound is

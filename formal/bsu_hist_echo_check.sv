@@ -135,7 +135,7 @@ module bsu_hist_echo_check
   always_comb begin
     if (!started_q) assume (!rst_ni);
     if (rst_ni && item_valid_i) begin
-      assume (group_last_i == (pixel_end_i && 32'(pixels_q) == GROUP - 1));
+      assume (group_last_i == (pixel_end_i && (discard_i || 32'(pixels_q) == GROUP - 1)));
       if (32'(items_q) == ECHOES - 1) assume (pixel_end_i);
       if (!echo_i) assume (pixel_end_i && items_q == '0);
     end

@@ -127,7 +127,9 @@ module bsu_hist_scan_check
       if (busy_q) a_desc_held : assert (group_desc == desc_q);
       if (item_valid) begin
         a_item_in_group : assert (busy_q);
-        a_group_last : assert (item.group_last == (item.pixel_end && 32'(pixels_q) == GROUP - 1));
+        a_group_last :
+        assert (item.group_last == (item.pixel_end && (desc_q.discard || 32'(pixels_q) == GROUP - 1)));
+        if (desc_q.discard) a_discard_one_item : assert (item.group_last && !item.valid);
         if (!item.valid) a_empty_ends_pixel : assert (item.pixel_end);
       end
       if (waiting_q) a_item_held : assert (item_valid && item == waiting_item_q);

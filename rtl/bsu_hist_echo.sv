@@ -666,8 +666,10 @@ module bsu_hist_echo
                              && $stable(group_desc_i), clk_i, rst_ni)
   `BSU_ASSERT(a_group_ends_pixel, item_valid_i && item_i.group_last |-> item_i.pixel_end, clk_i,
               rst_ni)
-  `BSU_ASSERT(a_group_pixels, take && item_i.group_last |-> (32'(group_pixels_q) + 1 == GROUP),
+  `BSU_ASSERT(a_group_pixels, keep && item_i.group_last |-> (32'(group_pixels_q) + 1 == GROUP),
               clk_i, rst_ni)
+  `BSU_ASSERT(a_discard_one_item,
+              take && group_desc_i.discard |-> item_i.group_last && !in_group_q, clk_i, rst_ni)
   `BSU_ASSERT(a_pixel_items, take |-> (32'(pixel_items_q) < ECHOES), clk_i, rst_ni)
   `BSU_ASSERT(a_position_range,
               taken_valid_q && echo |-> (32'(cand.pos) < BINS) && (32'(cand.peak_bin) < BINS),

@@ -3,7 +3,7 @@
 // carry the survival counts far enough to evaluate the windows up to b = BINS. Once the lanes
 // are through, their echo lists leave lane by lane as items, and only after the group's last
 // item do we take the next stream. A discard group comes as one word and skips the lanes, so
-// it leaves at once as one empty item per pixel.
+// it leaves at once as a single empty item that ends the group.
 
 `include "bsu_assert.svh"
 
@@ -160,20 +160,27 @@ module bsu_hist_scan
 
   assign select_count = lane_count[lane_select_q];
 
+  // A discard group ends with its first item, so that cut frames hold up the next frame's
+  // scan for a few cycles each.
   always_comb begin
     next_item = '0;
-    next_item.ambient = lane_ambient[lane_select_q];
-    next_item.valid = (select_count != '0);
-    next_item.pixel_end = (select_count == '0) || (select_count == COUNT_W'(1));
-    next_item.group_last = next_item.pixel_end && (lane_select_q == LAST_LANE);
-    if (select_count != '0) begin
-      next_item.cand = lane_head[lane_select_q];
+    if (desc_q.discard) begin
+      next_item.pixel_end  = 1'b1;
+      next_item.group_last = 1'b1;
+    end else begin
+      next_item.ambient = lane_ambient[lane_select_q];
+      next_item.valid = (select_count != '0);
+      next_item.pixel_end = (select_count == '0) || (select_count == COUNT_W'(1));
+      next_item.group_last = next_item.pixel_end && (lane_select_q == LAST_LANE);
+      if (select_count != '0) begin
+        next_item.cand = lane_head[lane_select_q];
+      end
     end
   end
 
   always_comb begin
     lane_pop = '0;
-    lane_pop[lane_select_q] = load_item && (select_count != '0);
+    lane_pop[lane_select_q] = load_item && (select_count != '0) && !desc_q.discard;
   end
 
   assign item_taken = item_valid_q && item_ready_i;
@@ -189,7 +196,7 @@ module bsu_hist_scan
         item_valid_q <= 1'b1;
         item_q       <= next_item;
         if (next_item.pixel_end) begin
-          lane_select_q <= (lane_select_q == LAST_LANE) ? '0 : lane_select_q + SELECT_W'(1);
+          lane_select_q <= next_item.group_last ? '0 : lane_select_q + SELECT_W'(1);
         end
       end else if (item_taken) begin
         item_valid_q <= 1'b0;
@@ -270,6 +277,8 @@ module bsu_hist_scan
               rst_ni)
   `BSU_ASSERT(a_discard_lists_empty, (take_first && word_desc_i.discard) |-> (lane_count == '0),
               clk_i, rst_ni)
+  `BSU_ASSERT(a_discard_one_item, (item_valid_o && desc_q.discard) |-> item_o.group_last, clk_i,
+              rst_ni)
   `BSU_ASSERT(a_lanes_in_step, lane_done == {GROUP{lane_done[0]}}, clk_i, rst_ni)
   `BSU_ASSERT(a_item_held, (item_valid_o && !item_ready_i) |=> (item_valid_o && $stable(item_o)),
               clk_i, rst_ni)

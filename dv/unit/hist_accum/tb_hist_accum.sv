@@ -17,7 +17,7 @@ module tb_hist_accum;
   // Scan of a kept group after its last word, and of a discard group after its word
   localparam int unsigned WINDOW = 8;
   localparam int unsigned SCAN_TAIL = WINDOW + 16 + 3 * GROUP;
-  localparam int unsigned DISCARD_TAIL = GROUP + 2;
+  localparam int unsigned DISCARD_TAIL = 2;
   // Shots of a group at the reference pace (PIXEL_GAP 58) and of the dense case
   localparam int unsigned PACE_SHOTS = 58;
   localparam int unsigned DENSE_SHOTS = 30;

@@ -340,17 +340,15 @@ module tb_hist_lane;
     desc.stats.hits = STAT_W'(group_index);
     group_index++;
 
-    // A discard group skips the lanes and leaves as one empty item per pixel
+    // A discard group skips the lanes and leaves as a single empty item
     evicted = 0;
-    for (int l = 0; l < GROUP; l++) begin
-      if (discard) begin
-        item_t empty = '0;
-        empty.pixel_end  = 1'b1;
-        empty.group_last = (l == GROUP - 1);
-        items.push_back(empty);
-      end else begin
-        evicted += model_lane(l, l == GROUP - 1, items);
-      end
+    if (discard) begin
+      item_t empty = '0;
+      empty.pixel_end  = 1'b1;
+      empty.group_last = 1'b1;
+      items.push_back(empty);
+    end else begin
+      for (int l = 0; l < GROUP; l++) evicted += model_lane(l, l == GROUP - 1, items);
     end
     foreach (items[i]) begin
       expect_items.push_back(items[i]);
