@@ -93,7 +93,11 @@ the scan in seal order. A kept group streams its bank with its descriptor on
 every word, and a discard group is a single empty word with first and last
 set. Because at most two kept groups hold banks, at least two discard groups
 can always wait in the queue. A seal that finds the queue full waits at the
-head of the hit FIFO.
+head of the hit FIFO. While a head keeps the rate rule, every kept group has
+been read out of its bank by the next group end. The group sealed before a cut
+is then the only kept group in the queue, and three discard groups fit behind
+it, which is where the specification's limit of three cut frames between two
+group ends comes from.
 
 Scan
 ----

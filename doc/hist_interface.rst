@@ -500,13 +500,16 @@ the hit FIFO. At the reference head with ``PIXEL_GAP = 58``, ``W = 8`` and
 
 Only accepted group ends count, so the open group of an aborted frame does
 not. Its discard group gives its bank back at the seal and passes the scan in
-about four cycles. When one or two frames are cut between two group ends,
-the frame that follows therefore keeps up as long as its group ends keep the
-rule, counted from the last group end before the cuts. For example, at
-``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the rule's bound is
-928 cycles. When a frame ends its last group at cycle 0, the next frame is cut at
-any point, and a third frame starts right after the cut, the third frame comes
-out whole if its first group end comes at cycle 928 or later.
+about four cycles. Up to three frames can be cut between two group ends, each
+at any point, and the frame that follows keeps up as long as its group ends
+keep the rule, counted from the last group end before the cuts. A fourth cut
+frame is not covered, because its discard group can wait until the scan has
+read the group before the cuts, and the hits behind it wait in the hit FIFO.
+For example, at ``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the
+rule's bound is 928 cycles. A frame ends its last group at cycle 0, and frames
+of one beat start at cycles 1, 2 and 3, each cut by the next frame start. The
+frame that starts at cycle 4 cuts the third and comes out whole if its first
+group end comes at cycle 928 or later.
 
 A head that breaks the rule for long enough fills its hit FIFO, which is a
 counted overflow.
