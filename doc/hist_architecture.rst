@@ -44,6 +44,11 @@ the FIFOs are full. The seal of a discard group also carries the frame's
 ingress counts and its cause, which is how an aborted frame reaches the
 statistics.
 
+A frame start that cuts a frame puts the seal of the cut frame and its own hit
+into one entry, seal first. The hit FIFO thus takes at most one entry a cycle,
+which is what the accumulator takes, so a cut leaves no entry behind even while
+the head sends a hit every cycle.
+
 The committed configuration lives here. At an accepted frame start with
 ``ARM`` set, the shadow from the register file is copied in the check cycle of
 the frame-start beat, and that beat is already judged with the new values.
@@ -76,11 +81,11 @@ the proofs cover.
 A discard group does not hold a bank at all. Its seal clears the live bits of
 the fill bank in the same cycle and drops the group's hits that are still in
 the read-modify-write pipeline, so none of them is written or forwarded later.
-The same bank then fills with the next group from the next cycle, and no cycle
-of the hit FIFO is lost. For example, when a frame is cut after six shots and
-the next frame starts in the following cycle, the next frame's first hit is
-taken as it arrives, even while the scan is still busy with the group sealed
-before the cut.
+The same bank then fills with the next group at once, starting with the hit
+that shares the seal's entry, and no cycle of the hit FIFO is lost. For
+example, when a frame is cut after six shots by the next frame start, that
+frame start's hit is taken in the cycle of the seal, even while the scan is
+still busy with the group sealed before the cut.
 
 Every seal, kept or discard, also queues its descriptor in the group queue,
 which holds ``GROUP_QUEUE_DEPTH`` (4) groups. The queue sends the groups to
@@ -88,7 +93,11 @@ the scan in seal order. A kept group streams its bank with its descriptor on
 every word, and a discard group is a single empty word with first and last
 set. Because at most two kept groups hold banks, at least two discard groups
 can always wait in the queue. A seal that finds the queue full waits at the
-head of the hit FIFO.
+head of the hit FIFO. While a head keeps the rate rule, every kept group has
+been read out of its bank by the next group end. The group sealed before a cut
+is then the only kept group in the queue, and three discard groups fit behind
+it, which is where the specification's limit of three cut frames between two
+group ends comes from.
 
 Scan
 ----
@@ -113,9 +122,10 @@ After the last bin the scan feeds W more empty bins, so a run that is still
 open at the end of the histogram closes, and then hands the lists over to the
 echo stage as a stream of items, one per echo or one per pixel without echoes.
 
-A discard group arrives as one word and skips the lanes. Their lists are empty
-after the previous group's hand-over, so the scan sends one empty item per
-pixel at once, and the echo stage drops them.
+A discard group arrives as one word and skips the lanes. The scan sends a
+single empty item that ends the group, and the echo stage drops it after it has
+closed the frame's statistics. A discard group thus holds the scan for four
+cycles, so cut frames hardly delay the next frame's groups.
 
 Echo stage
 ----------

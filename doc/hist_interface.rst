@@ -297,13 +297,15 @@ line, then overflow. A frame start that finds no room is the exception. It is
 an overflow alone, it ends the frame in progress with cause 6, and no
 truncation is counted.
 
-A beat needs a hit FIFO entry when it has an accepted hit or is a group end.
-It finds room when the hit FIFO has at least two free places and, for a group
-end, the descriptor FIFO has at least two free places, counted at the start of
-its check cycle after any abort of the same cycle has taken its own place. A
-frame start, with or without a hit, needs two free places in each FIFO in the
-same way. One place of each is thereby always left for an abort of the frame
-in progress.
+A beat needs a hit FIFO entry when it has an accepted hit or is a group end,
+and a group end also needs a descriptor. An abort needs an entry and a
+descriptor for the seal of its open group. When a frame start truncates a
+frame, that seal and the frame start's hit share one entry. A frame start
+counts as needing an entry whether or not it has a hit. A beat finds room when
+each FIFO, counted at the start of its check cycle, still has a free place
+after the entries and descriptors that the beat and an abort in the same cycle
+need. One place of each is thereby always left for an abort of the frame in
+progress.
 
 The ingress checks a beat in the cycle after its transfer (its check cycle),
 with ``ENABLE`` and the configuration as they stand in that cycle. A write to
@@ -497,14 +499,17 @@ the hit FIFO. At the reference head with ``PIXEL_GAP = 58``, ``W = 8`` and
      - 1856
 
 Only accepted group ends count, so the open group of an aborted frame does
-not. Its discard group gives its bank back at the seal and takes the scan for
-about ``GROUP`` cycles. When one or two frames are cut between two group ends,
-the frame that follows therefore keeps up as long as its group ends keep the
-rule, counted from the last group end before the cuts. For example, at
-``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the rule's bound is
-928 cycles. When a frame ends its last group at cycle 0, the next frame is cut at
-any point, and a third frame starts right after the cut, the third frame comes
-out whole if its first group end comes at cycle 928 or later.
+not. Its discard group gives its bank back at the seal and passes the scan in
+about four cycles. Up to three frames can be cut between two group ends, each
+at any point, and the frame that follows keeps up as long as its group ends
+keep the rule, counted from the last group end before the cuts. A fourth cut
+frame is not covered, because its discard group can wait until the scan has
+read the group before the cuts, and the hits behind it wait in the hit FIFO.
+For example, at ``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the
+rule's bound is 928 cycles. A frame ends its last group at cycle 0, and frames
+of one beat start at cycles 1, 2 and 3, each cut by the next frame start. The
+frame that starts at cycle 4 cuts the third and comes out whole if its first
+group end comes at cycle 928 or later.
 
 A head that breaks the rule for long enough fills its hit FIFO, which is a
 counted overflow.
