@@ -358,8 +358,8 @@ The histogram engine's plan was reviewed before its design work by a reviewer
 who had no part in it and got the requirements, the suppressor's plan and the
 engine's plan. Every finding below was checked against the plan and the plan
 was changed before the specification was written.
-Row HR-6 is a directed case at the ports that keeps the rate rule, confirmed
-in simulation before its fix.
+Rows HR-6 and HR-7 are directed cases at the ports that keep the rate rule,
+each confirmed in simulation before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -435,9 +435,27 @@ in simulation before its fix.
      - frame lost
      - Each bank word has a live bit, and a word that is not live reads as
        zero. A discard seal clears its bank's live bits at once and drops its
-       hits in flight, so the next group fills that bank from the next cycle.
-       The live bits also replace the zero write behind the scan and the
-       clear sweep after reset.
-     - Scenes ``cut_reference``, ``cut_dense`` and ``cut_shots`` at three
-       builds, the accumulator's unit test (40 cuts with a hit on every
-       beat) and formal ``hist_accum``.
+       hits in flight, so the next group fills that bank at once. The live
+       bits also replace the zero write behind the scan and the clear sweep
+       after reset.
+     - Scenes ``cut_reference``, ``cut_dense``, ``cut_shots`` and
+       ``cut_shots_later`` at three builds, the accumulator's unit test and
+       formal ``hist_accum``.
+   * - HR-7
+     - With a hit in every cycle, a frame start that cut a frame pushed the
+       cut frame's seal and its own hit in one cycle, while the accumulator
+       takes one entry a cycle, so every cut left an entry behind and the
+       61st cut found no room. A frame start right after a group end and a
+       one-beat frame was refused, because it asked for two free descriptor
+       places beyond its abort's. A discard group held the scan for
+       ``GROUP + 3`` cycles, too long for one cut between group ends at the
+       exact interval at ``GROUP = 32`` with one echo.
+     - frame lost
+     - The seal and the cutting frame start's hit share one entry, a beat
+       needs one free place of each FIFO beyond its own and its abort's, and
+       a discard group passes the scan as one item in four cycles. The
+       specification covers up to three cut frames between two group ends.
+     - Scenes ``cut_end_starts``, ``cut_chain`` and ``cut_chain_end_starts``
+       at three builds, ``cut_run`` (its runs of four cuts lie outside the
+       limit and stay listed), the accumulator's unit test (128 cuts back to
+       back) and formal ``hist_accum`` and ``hist_scan``.

@@ -92,7 +92,7 @@ The specification is `doc/interface.rst`, the design is explained in
   `sw/bsu_hist_regs.h`.
 
 The engine's specification is `doc/hist_interface.rst`, its design is explained
-in `doc/hist_architecture.rst`, and its review findings (HR-1 to HR-6) are in
+in `doc/hist_architecture.rst`, and its review findings (HR-1 to HR-7) are in
 `doc/design_review.rst`.
 
 ## Running the checks
