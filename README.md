@@ -132,7 +132,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 374 of 420 runs pass (210 scene runs x 2 simulators); the 46 failing runs are the 23 listed known issues: 18 scenes that break the rate rule for narrower frames, 4 one-head cases at `P = 2` and the slow-head latency case | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 554 of 668 runs pass (334 scene runs x 2 simulators); the 114 failing runs are the 57 listed known issues: 18 scenes that break the rate rule for narrower frames, 38 `burst_echoes_*` scenes beyond the burst limit and the slow-head latency case | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -148,27 +148,27 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: cells, area, utilization, wire length | none set | 138,329 cells after routing (112,223 synthesized), 2.02 mm2 of cells plus 0.81 mm2 of macros in a 5.79 mm2 core, 40.4 % outside the macros, 5.86 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
-| line and branch coverage, every RTL file and in total | at least 90 % each | 100.0 % of lines (2,013) and 99.9 % of branches (843 of 844) in total; every file 100 % of lines and at least 99.2 % of branches (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,131 of 3,137) and 99.8 % of branches (1,342 of 1,345) over both blocks; the suppressor's files 99.95 % of lines (2,032 of 2,033) and 99.8 % of branches (864 of 866), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.4 % of branches (`bsu_window_flush.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
-which merged 246 top-level runs (187 of the suppressor, 59 of the engine) and
-24 unit runs:
+which merged the 357 passing Verilator runs at the top level (277 of the
+suppressor, 80 of the engine) and 24 unit runs:
 
 | File | Lines | Branches |
 |---|---|---|
-| `bsu_window_former.sv` | 100 % (196) | 100 % (71) |
-| `bsu_window_flush.sv` | 100 % (123) | 98.1 % (53 of 54) |
+| `bsu_window_former.sv` | 100 % (197) | 100 % (73) |
+| `bsu_window_flush.sv` | 100 % (129) | 98.4 % (63 of 64) |
 | `bsu_window_park.sv` | 100 % (13) | 100 % (8) |
-| `bsu_scorer.sv` | 100 % (339) | 100 % (96) |
+| `bsu_scorer.sv` | 100 % (330) | 100 % (95) |
 | `bsu_scorer_lane.sv` | 100 % (73) | 100 % (21) |
-| `bsu_scheduler.sv` | 100 % (169) | 100 % (84) |
+| `bsu_scheduler.sv` | 99.5 % (185 of 186) | 98.9 % (92 of 93) |
 | `bsu_egress_admit.sv` | 100 % (176) | 100 % (93) |
 | `bsu_egress_pages.sv` | 100 % (191) | 100 % (88) |
 | `bsu_egress_arbiter.sv` | 100 % (78) | 100 % (42) |
-| `bsu_egress.sv` | 100 % (30) | 100 % (8) |
+| `bsu_egress.sv` | 100 % (35) | 100 % (10) |
 | `bsu_regfile_head.sv` | 100 % (149) | 100 % (64) |
 | `bsu_regfile.sv` | 100 % (59) | 100 % (19) |
 | `bsu_ingress.sv` | 100 % (87) | 100 % (41) |
@@ -177,7 +177,7 @@ which merged 246 top-level runs (187 of the suppressor, 59 of the engine) and
 | `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
 | `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
 | `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
-| total | 100 % (2,013) | 99.9 % (843 of 844) |
+| total | 99.95 % (2,032 of 2,033) | 99.8 % (864 of 866) |
 
 Proofs of `make formal`, with their reach (details and sizes in
 `formal/README.rst`):
@@ -208,7 +208,7 @@ so they are reported as measured.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 134 of 136 runs pass (68 scene runs at ten builds x 2 simulators), the cut scenes included; `errors` at GROUP 8 fails in both simulators on a missed statistics poll, a listed known issue | `make test` |
+| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 160 of 166 runs pass (83 scene runs at ten builds x 2 simulators), the cut scenes included; the 6 failing runs are `cut_run` at three builds, whose runs of four and five cut frames break the specification's limit of three between two group ends, listed as known issues | `make test` |
 | unit testbenches of the accumulator and the lane, both simulators | every run | 16 of 16 pass (5 and 3 builds) | `make test` |
 | register-header test through DPI, both simulators | every run | 6 of 6 pass (3 builds) | `make test` |
 | latency after a group end, idle engine (specification: `BINS + W + GROUP x max(PIXEL_GAP, ECHO_LIMIT) + 64`) | within the bound | 561 of 628 cycles (`hand_worked`), 560 of 628 (`empty_pixels`), 1,415 of 1,508 at `PIXEL_GAP` 58 (`pixel_gap`) | `make test` |
@@ -217,10 +217,10 @@ so they are reported as measured.
 | true surface echoes reported within one bin of their range | none set | 53.3 % of 2,230 (reference model on physical scenes) | `make quality-hist` |
 | false echoes per pixel | none set | 0.038 over 3,072 pixels (reference model) | `make quality-hist` |
 | second echoes recovered behind a piled-up first, with / without the correction | none set | 54.8 % / 0.7 % of 1,024 (reference model; the uncorrected variant exists in the model only) | `make quality-hist` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.404 ns with ideal clocks and no repair; +0.100 ns by the layout estimate | `make synth-hist` |
-| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 216,176 cells (44,883 registers, 2,048 of them live bits of the banks), 6.17 mm2 | `make synth-hist` |
-| line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,124 of 1,129) and 99.8 % of branches (495 of 496) in total; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs (per file in `build/coverage/report/report.txt`); merged from the engine's top-level runs at nine of its ten builds and both unit testbenches | `python3 dv/coverage.py` |
-| mutants of the engine's draw killed by their tests | at most two waived | 25 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 2 survivors listed as known issues (M46, M57); M43's line left the accumulator with the zero write behind the scan, and its row stays as a record | `make mutants` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.612 ns with ideal clocks and no repair; +0.040 ns by the layout estimate | `make synth-hist` |
+| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 215,317 cells (44,879 registers, 2,048 of them live bits of the banks), 6.16 mm2 | `make synth-hist` |
+| line and branch coverage of every engine file | at least 90 % each | 99.5 % of lines (1,099 of 1,104) and 99.8 % of branches (478 of 479) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
+| mutants of the engine's draw killed by their tests | at most two waived | 25 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 3 survivors listed as known issues (M46, M57, M64), none of them proved equivalent yet; 1 row retired when its line left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
@@ -233,19 +233,15 @@ The suppressor's release holds every feature listed above, as the
 specification in `doc/interface.rst` describes it, and the results in its
 table were measured on it. `make pnr` and `make signoff` passed on the reduced
 build. No known issue corrupts a record or hangs the block. Every
-failing scene below loses a frame that is counted as a head error. Most of them
-lie outside a limit that the specification states, but the one-head cases at
-the fastest pixel rate lie inside it.
+failing scene below but the slow-head latency case loses a frame that is
+counted as a head error, and each lies outside a limit that the specification
+states: the rate rule for narrower frames or the burst limit of the head
+timing model.
 
-For this landing, `make -k ci` ran on a clean clone with an empty home folder
-in 29 minutes on this eight-core machine, with both blocks in every target.
-Lint, test, elab, formal (61 tasks) and mutants (60 active rows) passed.
-Coverage failed on two points: the engine's packages have no statement that
-runs, and two engine cover points had the names of plan points of the
-suppressor. Both were fixed (`dv/coverage.py` lists such a package as such,
-and the engine's cover points got names of their own), and the targets they
-touch were run again on the fixed clone: the formatter check, the engine's
-top-level regression and header test, and coverage, which then passed.
+For this landing, `make -k ci` ran on a clean clone of its code with an empty
+home folder in 36 minutes on this eight-core machine, with both blocks in every
+target, and passed: lint, test, elab, coverage, formal (61 tasks) and mutants
+(60 active rows). Only documents changed after that run.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
@@ -295,6 +291,11 @@ For the histogram engine:
 - The model cannot tell exactly which beat overflows the hit FIFO, so the
   overflow scenes compare the output as an in-order prefix and check the
   counters, and no RTL scene refuses a frame start for lack of room.
+- Up to three frames cut between two group ends are covered by the rate rule.
+  Scene `cut_run` also sends runs of four and five, after which the next frame
+  overflows the hit FIFO at its exact interval, and stays listed. The model
+  sets no such limit, and its room rule for a frame start is stricter than the
+  specification's, a difference that no regression scene shows.
 - Mutants M46, M57 and M64 survive their tests. By reading all three are
   equivalent at the ports, but none has a proof or a test yet.
 - Raster order per head is checked by an assertion in every simulation; the
