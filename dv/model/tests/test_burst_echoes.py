@@ -14,6 +14,7 @@ from bsu_model.scenes import SCENES, burst_echoes
 from bsu_model.scenes.burst_echoes import (BURST_COL, BURST_PIXELS, BURST_ROW,
                                            FRAME_SHAPE, SHAPES, Shape)
 
+from apb_reads import final_reads
 from beat_lists import frames_of, pixel_starts
 
 ONE = Build(1, 64, 4, 2)
@@ -46,15 +47,6 @@ def burst_cells(build, shape):
 
 def index_of(cell):
     return cell[0] * FRAME_SHAPE[1] + cell[1]
-
-
-def final_reads(scene, head):
-    found = {}
-    base = regs.head_address(head, 0)
-    for access in scene.epochs[-1].apb:
-        if access.kind == "R" and base <= access.addr < base + 0x100:
-            found[access.addr - base] = access.data
-    return found
 
 
 # Head timing model over the frame

@@ -12,6 +12,7 @@ from bsu_model.regs import RegisterFile
 from bsu_model.scene import SceneError
 from bsu_model.scenes import SCENES, fifo_rate
 
+from apb_reads import final_reads
 from beat_lists import frames_of, pixel_starts
 
 SMALL = Build(1, 64, 1, 1)
@@ -28,15 +29,6 @@ ERR_OVERFLOW = regs.ERR_BASE + 20
 @functools.lru_cache(maxsize=None)
 def scene_of(name, build, seed=1):
     return SCENES[name](name, build, seed)
-
-
-def final_reads(scene, head):
-    found = {}
-    base = regs.head_address(head, 0)
-    for access in scene.epochs[-1].apb:
-        if access.kind == "R" and base <= access.addr < base + 0x100:
-            found[access.addr - base] = access.data
-    return found
 
 
 def causes(scene, head):

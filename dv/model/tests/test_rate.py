@@ -12,6 +12,8 @@ from bsu_model.model import beat_cycles
 from bsu_model.scene import SceneError
 from bsu_model.scenes import rate
 
+from apb_reads import final_reads
+
 TWO = Build(2, 512, 3, 2)
 FOUR = Build(4, 512, 3, 2)
 FOUR_R1 = Build(4, 512, 3, 1)
@@ -43,15 +45,6 @@ def rows_of(pixels, cols):
 
 def intervals(pixels):
     return {later - earlier for earlier, later in zip(pixels, pixels[1:])}
-
-
-def final_reads(scene, head):
-    found = {}
-    base = regs.head_address(head, 0)
-    for access in scene.epochs[-1].apb:
-        if access.kind == "R" and base <= access.addr < base + 0x100:
-            found[access.addr - base] = access.data
-    return found
 
 
 def assert_clean(scene):
