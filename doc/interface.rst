@@ -474,18 +474,18 @@ length, including none. The block keeps up without overflow when every head has
 ``P >= 2 x NUM_HEADS``, a frame narrower than the one before it keeps the rule
 for narrower frames below, and the heads together need at most 90 % of the engine's
 cycles, where a head with n valid echoes per pixel needs ``n x PHASES`` cycles
-per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). P and n are averages
-that must hold over every stretch of the head's pixels, blanking included, less
-one burst of up to 8 pixels: any k consecutive pixels of a head span at least
-``(k - 8) x P`` cycles and carry at most ``k x n`` valid echoes, apart from the
-extra echoes of one such burst within the burst limit below. For example, a
-frame that needs 80 % of the engine over its whole length breaks the rule when
-a quarter of its rows need 100 %.
-The reference rate, 512 x 128 pixels at 25 frames per second, gives
+per pixel (``PHASES`` = 3 for R = 2, 1 for R = 1). P and n are averages that
+must hold over every stretch of the head's pixels, blanking included, less one
+burst of up to 8 pixels: any k consecutive pixels of a head span at least
+``(k - 8) x P`` cycles, and in any stretch of time the pixels of all heads need
+at most 90 % of its engine cycles, each pixel counted with its own valid
+echoes. A head's rows may therefore differ in n, and a frame that needs 80 % of
+the engine over its whole length breaks the rule when a quarter of its rows
+need 100 %. The reference rate, 512 x 128 pixels at 25 frames per second, gives
 ``P = 58.6`` cycles; four such heads with three echoes need 59 M of the 96 M
 cycles per second. Bursts of up to 8 pixels faster than this are absorbed by
 the pixel FIFO, or 7 right after an abort whose marker takes a place of its
-own, when their echoes keep to the head's average.
+own, when their echoes keep to the average of the stretch around them.
 
 A center's engine work is released when the pixels R rows below it arrive, so
 the extra work of a burst with more echoes reaches the engine at the pixel
