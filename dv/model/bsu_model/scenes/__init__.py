@@ -3,8 +3,8 @@
 from functools import partial
 
 from . import (burst_echoes, coverage, cut_runs, directed, edges, fifo_rate,
-               flush_aborts, matrix, multihead, random_multihead, randomized,
-               rate, review, software)
+               flush_aborts, flush_echoes, matrix, multihead, random_multihead,
+               randomized, rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -105,6 +105,8 @@ SCENES.update({shape.name: partial(burst_echoes.build_burst_echoes,
                for shape in burst_echoes.SHAPES})
 SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
                                     parts=rate.ROW_R_PARTS)
+SCENES.update({case.name: partial(flush_echoes.build_flush_echoes, case=case)
+               for case in flush_echoes.CASES})
 
 
 def build_scene(name, build, seed):
