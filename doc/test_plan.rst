@@ -170,6 +170,17 @@ Top-level scenes
      - where a burst with more echoes than the average overflows the pixel
        FIFO (``burst_echoes_*``)
      - in the suite, 38 of 90 fail as listed known issues
+   * - a 16-column frame one cycle after a 512-column frame whose last R
+       rows carry echoes, its first R rows at the second bound of the rate
+       rule for narrower frames, at 1.1 times it, or slow enough that one
+       echo in every flushed center takes the whole engine budget; the
+       flushed echoes spread evenly at 0.16 and 0.30 per pixel (50 and 94 %
+       of the budget) or at 95 % of the budget, or in runs of eight two-echo
+       pixels; at ECHOES 1 to 3, at two heads and at R = 1; and 200 or 257
+       columns after 512 at the first bound
+     - the flush sweeps keep up while the flushed centers load the engine,
+       and both frames complete without a head error (``flush_echoes*``)
+     - in the suite, 8 of 15 fail in both simulators as listed known issues
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
