@@ -132,7 +132,12 @@ def test_frames_and_intervals(run):
         assert len(narrow) == NARROW_ROWS * case.cols
         starts = pixel_starts(beats)
         first_starts.append(starts[0])
-        assert {b - a for a, b in zip(starts, starts[1:len(wide)])} == {fast}
+        split = (WIDE_ROWS - build.radius) * 512
+        assert {b - a for a, b in zip(starts, starts[1:split])} == {fast}
+        flushed = flush_echoes.flushed_rows_interval(build, case)
+        for number, start in enumerate(starts[split:len(wide)]):
+            assert number * flushed - 1e-6 <= start - starts[split] \
+                < number * flushed + 1 + 1e-6
 
         # Narrow frame start one cycle after the wide frame's last beat
         wide_beats = sum(len(pixel) for pixel in wide)
@@ -198,6 +203,39 @@ def test_full_flush_has_one_echo_in_every_center():
         wide, _ = frames_of(scene.epochs[0].heads[0])
         flushed = wide[(WIDE_ROWS - build.radius) * 512:]
         assert {valid(pixel) for pixel in flushed} == {1}
+
+
+def test_full_case_slows_the_flushed_rows():
+    assert flush_echoes.flushed_rows_interval(
+        ONE, case_of("flush_echoes_full")) == 4
+    assert flush_echoes.flushed_rows_interval(
+        ONE_R1, case_of("flush_echoes_full")) == 2
+    assert flush_echoes.flushed_rows_interval(
+        ONE, case_of("flush_echoes_95")) == 2
+
+
+# Engine share of each row's own echoes, and of the flushed centers, both
+# measured on the beats
+@pytest.mark.parametrize("run", RUNS, ids=run_id)
+def test_every_row_keeps_the_general_rule(run):
+    name, build = run
+    case = case_of(name)
+    scene = scene_of(name, build)
+    loads = {}
+    for head in range(build.num_heads):
+        beats = scene.epochs[0].heads[head]
+        starts = pixel_starts(beats)
+        pixels = [pixel for frame in frames_of(beats) for pixel in frame]
+        cols = [512] * WIDE_ROWS + [case.cols] * NARROW_ROWS
+        first = 0
+        for row, width in enumerate(cols):
+            line = pixels[first:first + width]
+            span = (starts[first + width - 1] - starts[first]) * width \
+                / (width - 1)
+            loads[row] = loads.get(row, 0.0) + \
+                sum(valid(pixel) for pixel in line) * build.phases / span
+            first += width
+    assert max(loads.values()) <= 0.9
 
 
 # Engine share of the flushed centers, measured on the beats

@@ -1,4 +1,4 @@
-"""A much narrower frame right behind a wide one whose last R rows carry echoes."""
+"""Narrower frames right behind a wide one whose last R rows carry echoes."""
 
 import math
 from dataclasses import dataclass
@@ -8,7 +8,7 @@ from ..scene import SceneError
 from .builder import SceneBuilder, scene_config
 from .burst_echoes import burst_pixel
 from .fifo_rate import ENGINE_LIMIT
-from .rate import Step, chain, interleave
+from .rate import Step, chain, frame_steps, interleave
 
 WIDE_ROWS = 5
 NARROW_ROWS = 7
@@ -27,8 +27,9 @@ class Case:
     The last R rows of the wide frame carry density valid echoes per pixel,
     or, with share, that share of the engine budget once the narrow frame's
     first R rows come at factor times the rule's interval. A full case puts
-    one echo in every flushed pixel and slows those rows until the flushed
-    centers take the whole budget.
+    one echo in every flushed pixel, sends the flushed rows slower, and
+    slows the narrow frame's first R rows until the flushed centers take
+    the whole budget.
     """
     name: str
     cols: int = 16
@@ -86,6 +87,20 @@ def narrow_interval(build, case):
         interval = max(interval, flush_share(build, previous, case.cols, 1,
                                              1) / ENGINE_LIMIT)
     return interval
+
+
+def flushed_rows_interval(build, case):
+    """Pixel interval of the wide frame's last R rows.
+
+    One echo in every pixel at 2 x NUM_HEADS would need more than the
+    engine budget over those rows by the general rule, although their
+    centers only reach the engine in the flush, so a full case sends them
+    slower.
+    """
+    fast = 2 * build.num_heads
+    if case.pattern != "full":
+        return fast
+    return max(fast, math.ceil(build.num_heads * build.phases / ENGINE_LIMIT))
 
 
 def flush_density(build, case):
@@ -198,23 +213,27 @@ def build_flush_echoes(name, build, seed, case):
     scene = SceneBuilder(name, build, seed, heads=heads)
     rng = scene.rng
     fast = 2 * build.num_heads
-    steps = [Step(wide_cols(build), WIDE_ROWS, fast, fast),
-             Step(case.cols, NARROW_ROWS, narrow_interval(build, case), fast,
-                  delay=1)]
-    configs = [scene_config(step.rows, step.cols) for step in steps]
+    narrow = Step(case.cols, NARROW_ROWS, narrow_interval(build, case), fast,
+                  delay=1)
+    wide_config = scene_config(WIDE_ROWS, wide_cols(build))
+    narrow_config = scene_config(NARROW_ROWS, case.cols)
     for head in heads:
-        scene.program(head, configs[0])
+        scene.program(head, wide_config)
     for head in heads:
+        scene.set_interval(head, fast)
         scene.delay_start(head, head)
 
-    def grids():
-        yield wide_grid(build, rng, case)
-        yield narrow_grid(build, rng, case)
+    def frames(head):
+        def after_row(row):
+            if row == 1:
+                scene.reconfigure(head, narrow_config, wide_config)
+            if row == WIDE_ROWS - build.radius - 1:
+                scene.set_interval(head, flushed_rows_interval(build, case))
 
-    chains = {}
-    for head in heads:
-        frames = grids()
-        chains[head] = chain(scene, head, steps, configs,
-                             lambda config, frames=frames: next(frames))
-    interleave(scene, chains)
+        yield from frame_steps(scene, head, wide_grid(build, rng, case),
+                               after_row)
+        yield from chain(scene, head, [narrow], [narrow_config],
+                         lambda config: narrow_grid(build, rng, case))
+
+    interleave(scene, {head: frames(head) for head in heads})
     return scene.finish()
