@@ -174,11 +174,10 @@ Top-level scenes
        rows carry echoes, its first R rows at the second bound of the rate
        rule for narrower frames, at 1.1 times it, or slow enough that one
        echo in every flushed center (sent at ``P = 4``) takes the whole
-       engine budget; the
-       flushed echoes spread evenly at 0.16 and 0.30 per pixel (50 and 94 %
-       of the budget) or at 95 % of the budget, or in runs of eight two-echo
-       pixels; at ECHOES 1 to 3, at two heads and at R = 1; and 200 or 257
-       columns after 512 at the first bound
+       engine budget; the flushed echoes spread evenly at 0.16 and 0.30 per
+       pixel (50 and 94 % of the budget) or at 95 % of the budget, or in
+       runs of eight two-echo pixels; at ECHOES 1 to 3, at two heads and at
+       R = 1; and 200 or 257 columns after 512 at the first bound
      - the flush sweeps keep up while the flushed centers load the engine,
        and both frames complete without a head error (``flush_echoes*``)
      - in the suite, 8 of 15 fail in both simulators as listed known issues
