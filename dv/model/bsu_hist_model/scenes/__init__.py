@@ -1,6 +1,6 @@
 """Scene catalogue."""
 
-from . import cut, directed, framing, physical, randomized, rate, review
+from . import cut, cut_runs, directed, framing, physical, randomized, rate, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -35,6 +35,13 @@ SCENES = {
     "cut_chain": cut.build_cut_chain,
     "cut_chain_end_starts": cut.build_cut_chain_end_starts,
     "cut_run": cut.build_cut_run,
+    "cut_runs_filed": cut_runs.build_cut_runs_filed,
+    **{name: cut_runs.reference_builder(name)
+       for name in cut_runs.REFERENCE_RUNS},
+    "cut_runs_gaps": cut_runs.build_cut_runs_gaps,
+    "cut_runs_long": cut_runs.build_cut_runs_long,
+    "cut_runs_two_heads": cut_runs.build_cut_runs_two_heads,
+    "cut_runs_stall": cut_runs.build_cut_runs_stall,
 }
 
 
