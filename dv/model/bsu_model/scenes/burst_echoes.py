@@ -40,10 +40,32 @@ STEADY = [(2, 75), (2.5, 60), (3, 75), (3.5, 60), (4, 75), (4, 50), (4, 25),
           (4.25, 60), (4.5, 60), (5, 60), (6, 50), (12, 25)]
 BURST_ECHOES = (2, 3, 4)
 
-SHAPES = [Shape(interval, load, echoes, rows)
-          for interval, load in STEADY
-          for echoes in BURST_ECHOES
-          for rows in (False, True)]
+ONE_HEAD_SHAPES = [Shape(interval, load, echoes, rows)
+                   for interval, load in STEADY
+                   for echoes in BURST_ECHOES
+                   for rows in (False, True)]
+
+# Steady interval, load and burst echoes at two to four heads. Each point
+# runs only the echo counts that its bracket of the burst limit needs.
+MULTI_HEAD_STEADY = {
+    2: [(5, 25, (3,)), (5, 75, (2, 3)), (6, 25, (3, 4)), (6, 50, (2, 3, 4)),
+        (6, 75, (3, 4))],
+    3: [(6, 25, (2, 3, 4)), (6, 50, (2, 3, 4)), (6, 75, (2, 3, 4)),
+        (7, 25, (3, 4)), (7, 75, (3, 4)), (8, 25, (4,))],
+    4: [(8, 25, (3, 4)), (8, 75, (2, 3, 4)), (10, 25, (3, 4)),
+        (10, 75, (3, 4))],
+}
+
+MULTI_HEAD_SHAPES = {
+    heads: [Shape(interval, load, echoes, rows)
+            for interval, load, counts in steady
+            for echoes in counts
+            for rows in (False, True)]
+    for heads, steady in MULTI_HEAD_STEADY.items()}
+
+SHAPES = list(dict.fromkeys(
+    ONE_HEAD_SHAPES + [shape for heads in sorted(MULTI_HEAD_SHAPES)
+                       for shape in MULTI_HEAD_SHAPES[heads]]))
 
 
 def burst_rows(build, shape):
