@@ -1,7 +1,9 @@
 """Bursts of many-echo pixels on a steady head."""
 
 import functools
+import hashlib
 import math
+import os
 
 import pytest
 
@@ -9,20 +11,32 @@ from bsu_model import regs
 from bsu_model.build import Build
 from bsu_model.fields import FRAME_START
 from bsu_model.model import beat_cycles
-from bsu_model.scene import SceneError
+from bsu_model.scene import SceneError, write_scene
 from bsu_model.scenes import SCENES, burst_echoes
 from bsu_model.scenes.burst_echoes import (BURST_COL, BURST_PIXELS, BURST_ROW,
-                                           FRAME_SHAPE, SHAPES, Shape)
+                                           FRAME_SHAPE, MULTI_HEAD_SHAPES,
+                                           ONE_HEAD_SHAPES, SHAPES, Shape)
 
 from apb_reads import final_reads
 from beat_lists import frames_of, pixel_starts
 
 ONE = Build(1, 64, 4, 2)
 TWO = Build(2, 64, 4, 2)
-CASES = [(shape, ONE) for shape in SHAPES] + \
-    [(shape, TWO) for shape in SHAPES if shape.interval == 4]
+FIRST_CASES = [(shape, ONE) for shape in ONE_HEAD_SHAPES] + \
+    [(shape, TWO) for shape in ONE_HEAD_SHAPES if shape.interval == 4]
+MULTI_HEAD_CASES = [(shape, Build(heads, 64, 4, 2))
+                    for heads, shapes in MULTI_HEAD_SHAPES.items()
+                    for shape in shapes]
+CASES = FIRST_CASES + MULTI_HEAD_CASES
 ERR_OVERFLOW = regs.ERR_BASE + 20
 REGRESSION_SEED = 121
+REGRESSION = os.path.join(os.path.dirname(__file__), "..", "..", "tests",
+                          "regression.txt")
+
+# Digest of every file of the first 90 scenes, which must stay byte for byte
+# as they are, so that their regression rows and known issues still hold
+FIRST_CASES_DIGEST = \
+    "52680e76771dbbfa70fdc8dc85e40c31663e66799cf74d132fb5bb61b35ac5ee"
 
 
 def case_id(case):
@@ -170,5 +184,110 @@ def test_names_are_unique():
     (Build(1, 64, 3, 2), Shape(4, 75, 4), "ECHOES"),
 ])
 def test_scenes_outside_the_rule_are_refused(build, shape, message):
+    with pytest.raises(SceneError, match=message):
+        burst_echoes.build_burst_echoes(shape.name, build, 1, shape)
+
+
+# Existing scenes unchanged
+def test_first_scenes_are_unchanged(tmp_path):
+    digest = hashlib.sha256()
+    for shape, build in FIRST_CASES:
+        folder = tmp_path / f"{shape.name}_{build.num_heads}"
+        write_scene(scene_of(shape, build), folder)
+        for name in sorted(os.listdir(folder)):
+            digest.update(f"{shape.name} {build.line()} {name}\n".encode())
+            digest.update((folder / name).read_bytes())
+    assert len(FIRST_CASES) == 90
+    assert digest.hexdigest() == FIRST_CASES_DIGEST
+
+
+def test_shape_list_keeps_its_order():
+    assert SHAPES[:len(ONE_HEAD_SHAPES)] == ONE_HEAD_SHAPES
+    assert len(ONE_HEAD_SHAPES) == 72
+    assert ONE_HEAD_SHAPES[0].name == "burst_echoes_p2_l75_e2"
+    assert ONE_HEAD_SHAPES[-1].name == "burst_echoes_p12_l25_e4_rows"
+
+
+# Multi-head shapes
+def work_intervals(shape, build):
+    return BURST_PIXELS * shape.echoes * build.phases / shape.interval
+
+
+@pytest.mark.parametrize("heads", [2, 3, 4])
+def test_multi_head_shapes(heads):
+    shapes = MULTI_HEAD_SHAPES[heads]
+    assert len(set(shapes)) == len(shapes)
+    assert all(shape.interval >= 2 * heads for shape in shapes)
+    assert {shape.load for shape in shapes} >= {25, 75}
+
+    # Every point runs in one row and in R + 1 rows
+    points = {(shape.interval, shape.load, shape.echoes) for shape in shapes}
+    assert {(shape.interval, shape.load, shape.echoes, shape.rows)
+            for shape in shapes} == {point + (rows,) for point in points
+                                     for rows in (False, True)}
+
+
+def test_multi_head_names():
+    names = {shape.name for shapes in MULTI_HEAD_SHAPES.values()
+             for shape in shapes}
+    assert "burst_echoes_p5_l75_e2_rows" in names
+    assert "burst_echoes_p10_l25_e4" in names
+    assert all(name in SCENES for name in names)
+    assert names - {shape.name for shape in ONE_HEAD_SHAPES} == \
+        {shape.name for shape in SHAPES[len(ONE_HEAD_SHAPES):]}
+    assert Shape(6, 50, 3, rows=True) in ONE_HEAD_SHAPES
+    assert Shape(6, 50, 3, rows=True) in MULTI_HEAD_SHAPES[3]
+
+
+@pytest.mark.parametrize("case", MULTI_HEAD_CASES, ids=case_id)
+def test_work_of_the_burst_row(case):
+    shape, build = case
+    beats = scene_of(shape, build).epochs[0].heads[0]
+    pixels = frames_of(beats)[0]
+    starts = pixel_starts(beats)
+    last = burst_cells(build, shape)[-1][0]
+    burst = [pixels[index_of((last, col))]
+             for col in range(BURST_COL, BURST_COL + BURST_PIXELS)]
+    work = sum(valid(pixel) for pixel in burst) * build.phases
+
+    # Row R below the last burst row releases its centers at the steady P
+    below = [starts[index_of((last + build.radius, col))]
+             for col in range(BURST_COL, BURST_COL + BURST_PIXELS + 1)]
+    interval = (below[-1] - below[0]) / BURST_PIXELS
+    assert interval == pytest.approx(shape.interval, abs=0.5 / BURST_PIXELS)
+    assert work / shape.interval == work_intervals(shape, build)
+
+
+def test_multi_head_values():
+    values = {heads: sorted({round(work_intervals(shape, Build(heads, 64, 4,
+                                                               2)), 1)
+                             for shape in shapes})
+              for heads, shapes in MULTI_HEAD_SHAPES.items()}
+    assert values == {2: [8.0, 9.6, 12.0, 14.4, 16.0],
+                      3: [8.0, 10.3, 12.0, 13.7, 16.0],
+                      4: [6.0, 7.2, 9.0, 9.6, 12.0]}
+
+
+def test_regression_rows():
+    rows = []
+    with open(REGRESSION, encoding="ascii") as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words and words[0].startswith("burst_echoes_"):
+                rows.append(tuple(words))
+    expected = [(shape.name, str(build.num_heads), "64", "4", "2",
+                 str(REGRESSION_SEED)) for shape, build in CASES]
+    assert sorted(rows) == sorted(expected)
+    assert len(set(rows)) == len(rows)
+
+
+@pytest.mark.parametrize("build, shape, message", [
+    (Build(3, 64, 4, 2), Shape(5, 25, 3), "2 x NUM_HEADS"),
+    (Build(4, 64, 4, 2), Shape(6, 75, 2), "2 x NUM_HEADS"),
+    (Build(3, 64, 4, 2), Shape(6, 160, 2), "one-echo pixels"),
+    (Build(4, 64, 4, 2), Shape(8, 88, 4, rows=True), "engine"),
+])
+def test_multi_head_scenes_outside_the_rule_are_refused(build, shape,
+                                                        message):
     with pytest.raises(SceneError, match=message):
         burst_echoes.build_burst_echoes(shape.name, build, 1, shape)
