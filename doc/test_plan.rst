@@ -165,11 +165,13 @@ Top-level scenes
        ``burst_starve``, ``burst_starve_equal``, ``cut_run``)
      - in the suite
    * - 8 pixels of two to four echoes in a row, in one row or in R + 1 rows,
-       on a head that streams one-echo pixels at P = 2 to 12, at one head and
-       at two heads at P = 4
+       on a head that streams one-echo pixels at P = 2 to 12 at one head, and
+       beside other steady heads at 25 % to 75 % of the engine, at P = 4 to 6
+       at two heads, P = 6 to 8 at three and P = 8 and 10 at four
      - where a burst with more echoes than the average overflows the pixel
-       FIFO (``burst_echoes_*``)
-     - in the suite, 38 of 90 fail as listed known issues
+       FIFO, bracketed per head count, load and burst rows
+       (``burst_echoes_*``)
+     - in the suite, 64 of 156 fail as listed known issues
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
