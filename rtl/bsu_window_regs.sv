@@ -1,8 +1,9 @@
 // We hold one head's sliding window of aggressor summaries and the center words
-// that trail it, and present the scoring jobs that each column step completes.
+// that trail it, and queue the scoring jobs that each column step completes.
 // Columns come from the former's step queue; after a line's last column we shift
-// in R empty columns ourselves. A step waits until every job of the previous step
-// was taken, and the end-of-frame token leaves once the frame's last job is gone.
+// in R empty columns ourselves. A step moves on as soon as its jobs have a place
+// in the job queue, so engine cycles overlap the line-store slots of the columns
+// behind them, and the end-of-frame token leaves once the frame's last job is gone.
 
 `include "bsu_assert.svh"
 
@@ -88,44 +89,93 @@ module bsu_window_regs
     return KMAP_R2[phase][lane];
   endfunction
 
+  // Two entries let a step with work pass the jobs of the step before it, which
+  // is what a lone isolated center needs to cost no step cycle. Entry 0 is the
+  // one presented, and entries move toward it.
+  localparam int unsigned JOB_DEPTH = 2;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+
+  typedef struct packed {
+    logic                      parity;
+    logic [ROW_W-1:0]          row;
+    logic [COL_W-1:0]          col;
+    summary_t [LANES-1:0]      final_lanes;
+    summary_t [1:0][LANES-1:0] early_lanes;
+    centers_t                  final_echoes;
+    centers_t                  early_echoes;
+  } job_entry_t;
+
   // Window by column age (0 holds the newest column) and row (0 the oldest row)
-  summary_t [       SPAN-1:0][SPAN-1:0] window_q;
-  centers_t [            R:0]           centers_q;
+  summary_t   [       SPAN-1:0][ SPAN-1:0] window_q;
+  centers_t   [            R:0]            centers_q;
+  summary_t   [       SPAN-1:0][ SPAN-1:0] window_d;
+  centers_t   [            R:0]            centers_d;
 
-  logic                                 final_q;
-  logic                                 early_q;
-  logic                                 parity_q;
-  logic     [      ROW_W-1:0]           row_q;
-  logic     [      COL_W-1:0]           col_q;
-  logic     [      PAD_W-1:0]           pads_q;
-  logic                                 had_work_q;
-  logic     [     STAT_W-1:0]           scored_q;
-  logic     [ ECHO_CNT_W-1:0]           taken_echoes_q;
-  logic     [   STAT_LOW_W:0]           drop_low;
-  logic     [STAT_HIGH_W-1:0]           drop_high;
-  logic     [STAT_HIGH_W-1:0]           drop_high_borrow;
-  logic                                 eof_valid_q;
-  eof_t                                 eof_q;
+  // Job queue
+  logic       [  JOB_DEPTH-1:0]            job_final_q;
+  logic       [  JOB_DEPTH-1:0]            job_early_q;
+  job_entry_t [  JOB_DEPTH-1:0]            job_q;
+  logic       [JOB_COUNT_W-1:0]            job_count_q;
+  job_entry_t                              job_d;
+  summary_t   [      LANES-1:0]            final_lanes_d;
+  summary_t   [            1:0][LANES-1:0] early_lanes_d;
+  centers_t                                early_echoes_d;
+  logic                                    job_final_d;
+  logic                                    job_early_d;
+  logic                                    job_push;
+  logic                                    job_done;
+  logic                                    job_room;
+  logic       [JOB_COUNT_W-1:0]            job_slot;
 
-  logic                                 final_taken;
-  logic                                 early_taken;
-  logic                                 jobs_clear;
-  logic                                 do_pad;
-  logic                                 do_column;
-  logic                                 do_marker;
-  logic                                 shift;
+  logic                                    parity_q;
+  logic       [      ROW_W-1:0]            row_q;
+  logic       [      COL_W-1:0]            col_q;
+  logic       [      PAD_W-1:0]            pads_q;
+  logic                                    had_work_q;
+  logic       [     STAT_W-1:0]            scored_q;
+  logic       [ ECHO_CNT_W-1:0]            taken_echoes_q;
+  logic       [   STAT_LOW_W:0]            drop_low;
+  logic       [STAT_HIGH_W-1:0]            drop_high;
+  logic       [STAT_HIGH_W-1:0]            drop_high_borrow;
+  logic                                    eof_valid_q;
+  eof_t                                    eof_q;
 
-  assign final_taken = final_q && final_ready_i;
-  assign early_taken = early_q && early_ready_i;
-  assign jobs_clear = (!final_q || final_ready_i) && (!early_q || early_ready_i) && !eof_valid_q;
-  assign do_pad = (pads_q != '0) && jobs_clear;
-  assign do_column = (pads_q == '0) && step_valid_i && step_column_i && jobs_clear;
+  logic                                    final_taken;
+  logic                                    early_taken;
+  logic                                    step_free;
+  logic                                    do_pad;
+  logic                                    do_column;
+  logic                                    do_marker;
+  logic                                    shift;
+
+  // Jobs of the window position after a shift. Centers outside the line hold
+  // no echo, so the echo check alone decides whether a job exists.
+  assign job_final_d = any_echo(centers_q[R-1]);
+  assign job_early_d = (R > 1) && any_echo(centers_q[0]);
+
+  assign final_taken = job_final_q[0] && final_ready_i;
+  assign early_taken = job_early_q[0] && early_ready_i;
+  assign job_done = (job_final_q[0] || job_early_q[0]) && (!job_final_q[0] || final_ready_i) &&
+                    (!job_early_q[0] || early_ready_i);
+  assign job_room = (32'(job_count_q) < JOB_DEPTH) || job_done;
+  assign step_free = !eof_valid_q && (job_room || !(job_final_d || job_early_d));
+  assign do_pad = (pads_q != '0) && step_free;
+  assign do_column = (pads_q == '0) && step_valid_i && step_column_i && step_free;
   assign do_marker   = (pads_q == '0) && step_valid_i && !step_column_i &&
-                       !final_q && !early_q && !eof_valid_q && (taken_echoes_q == '0);
+                       (job_count_q == '0) && !eof_valid_q && (taken_echoes_q == '0);
   assign shift = do_pad || do_column;
   assign step_pop_o = do_column || do_marker;
 
-  // Window shift, cleared when a frame is abandoned
+  // Window shift, cleared when a frame is abandoned. The shifted window and the
+  // new job tell a pad from a column by pads_q, which in a shift says the same as
+  // do_pad, to keep the scheduler's ready out of their data.
+  always_comb begin
+    for (int unsigned a = SPAN - 1; a > 0; a--) window_d[a] = window_q[a-1];
+    for (int unsigned a = R; a > 0; a--) centers_d[a] = centers_q[a-1];
+    window_d[0]  = (pads_q != '0) ? '0 : step_summary_i;
+    centers_d[0] = (pads_q != '0) ? '0 : step_centers_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_q  <= '0;
@@ -134,32 +184,19 @@ module bsu_window_regs
       window_q  <= '0;
       centers_q <= '0;
     end else if (shift) begin
-      for (int unsigned a = SPAN - 1; a > 0; a--) window_q[a] <= window_q[a-1];
-      for (int unsigned a = R; a > 0; a--) centers_q[a] <= centers_q[a-1];
-      window_q[0]  <= do_pad ? '0 : step_summary_i;
-      centers_q[0] <= do_pad ? '0 : step_centers_i;
+      window_q  <= window_d;
+      centers_q <= centers_d;
     end
   end
 
-  // Jobs of the new window position. Centers outside the line hold no echo, so
-  // the echo check alone decides whether a job exists.
+  // Window position
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      final_q  <= 1'b0;
-      early_q  <= 1'b0;
       parity_q <= 1'b0;
       row_q    <= '0;
       col_q    <= '0;
       pads_q   <= '0;
     end else begin
-      if (shift) begin
-        final_q <= any_echo(centers_q[R-1]);
-        early_q <= (R > 1) && any_echo(centers_q[0]);
-      end else begin
-        if (final_taken) final_q <= 1'b0;
-        if (early_taken) early_q <= 1'b0;
-      end
-
       if (do_column) begin
         parity_q <= step_parity_i;
         row_q    <= step_row_i;
@@ -168,6 +205,81 @@ module bsu_window_regs
       end else if (do_pad) begin
         col_q  <= col_q + 1'b1;
         pads_q <= pads_q - 1'b1;
+      end
+    end
+  end
+
+  // New entry, taken from the shifted window
+  always_comb begin
+    job_d              = '0;
+    job_d.parity       = (pads_q == '0) ? step_parity_i : parity_q;
+    job_d.row          = (pads_q == '0) ? step_row_i : row_q;
+    job_d.col          = (pads_q == '0) ? step_col_i : col_q + 1'b1;
+    job_d.final_lanes  = final_lanes_d;
+    job_d.final_echoes = centers_d[R];
+    job_d.early_lanes  = early_lanes_d;
+    job_d.early_echoes = early_echoes_d;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_final_lane
+    localparam int unsigned K = final_kernel(3'(l));
+    localparam int COL_AGE = int'(R) - kernel_dx(K);
+    localparam int ROW_POS = int'(R) + kernel_dy(K);
+    assign final_lanes_d[l] = window_d[COL_AGE][ROW_POS];
+  end
+
+  if (R > 1) begin : g_early
+    for (genvar p = 0; p < 2; p++) begin : g_phase
+      for (genvar l = 0; l < LANES; l++) begin : g_lane
+        localparam int unsigned K = early_kernel(2'(p), 3'(l));
+        localparam int COL_AGE = int'(R) - 1 - kernel_dx(K);
+        localparam int ROW_POS = int'(R) + kernel_dy(K);
+        assign early_lanes_d[p][l] = window_d[COL_AGE][ROW_POS];
+      end
+    end
+    assign early_echoes_d = centers_d[R-1];
+  end else begin : g_no_early
+    assign early_lanes_d  = '0;
+    assign early_echoes_d = '0;
+  end
+
+  // Job queue. A push goes behind the entries that stay, and a done entry 0
+  // makes room in the same cycle.
+  assign job_push = shift && (job_final_d || job_early_d);
+  assign job_slot = job_count_q - JOB_COUNT_W'(job_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_final_q <= '0;
+      job_early_q <= '0;
+      job_count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < JOB_DEPTH; i++) begin
+        if (job_push && (32'(job_slot) == i)) begin
+          job_final_q[i] <= job_final_d;
+          job_early_q[i] <= job_early_d;
+        end else if (job_done) begin
+          job_final_q[i] <= (i + 1 < JOB_DEPTH) ? job_final_q[(i+1)%JOB_DEPTH] : 1'b0;
+          job_early_q[i] <= (i + 1 < JOB_DEPTH) ? job_early_q[(i+1)%JOB_DEPTH] : 1'b0;
+        end else if (i == 0) begin
+          if (final_taken) job_final_q[i] <= 1'b0;
+          if (early_taken) job_early_q[i] <= 1'b0;
+        end
+      end
+      job_count_q <= job_count_q + JOB_COUNT_W'(job_push) - JOB_COUNT_W'(job_done);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < JOB_DEPTH; i++) begin
+        if (job_push && (32'(job_slot) == i)) begin
+          job_q[i] <= job_d;
+        end else if (job_done && (i + 1 < JOB_DEPTH)) begin
+          job_q[i] <= job_q[(i+1)%JOB_DEPTH];
+        end
       end
     end
   end
@@ -183,7 +295,7 @@ module bsu_window_regs
     if (!rst_ni) begin
       taken_echoes_q <= '0;
     end else begin
-      taken_echoes_q <= final_taken ? valid_echoes(centers_q[R]) : '0;
+      taken_echoes_q <= final_taken ? valid_echoes(job_q[0].final_echoes) : '0;
     end
   end
 
@@ -220,35 +332,16 @@ module bsu_window_regs
   assign close_parity_o = step_parity_i;
 
   // Outputs
-  assign final_valid_o  = final_q;
-  assign final_job_o    = '{parity: parity_q, row: row_q, col: col_q};
-  assign final_echoes_o = centers_q[R];
-  assign early_valid_o  = early_q;
-  assign early_job_o    = '{parity: parity_q, row: row_q, col: col_q + 1'b1};
+  assign final_valid_o  = job_final_q[0];
+  assign final_job_o    = '{parity: job_q[0].parity, row: job_q[0].row, col: job_q[0].col};
+  assign final_lanes_o  = job_q[0].final_lanes;
+  assign final_echoes_o = job_q[0].final_echoes;
+  assign early_valid_o  = job_early_q[0];
+  assign early_job_o    = '{parity: job_q[0].parity, row: job_q[0].row, col: job_q[0].col + 1'b1};
+  assign early_lanes_o  = job_q[0].early_lanes;
+  assign early_echoes_o = job_q[0].early_echoes;
   assign eof_valid_o    = eof_valid_q;
   assign eof_o          = eof_q;
-
-  for (genvar l = 0; l < LANES; l++) begin : g_final_lane
-    localparam int unsigned K = final_kernel(3'(l));
-    localparam int COL_AGE = int'(R) - kernel_dx(K);
-    localparam int ROW_POS = int'(R) + kernel_dy(K);
-    assign final_lanes_o[l] = window_q[COL_AGE][ROW_POS];
-  end
-
-  if (R > 1) begin : g_early
-    for (genvar p = 0; p < 2; p++) begin : g_phase
-      for (genvar l = 0; l < LANES; l++) begin : g_lane
-        localparam int unsigned K = early_kernel(2'(p), 3'(l));
-        localparam int COL_AGE = int'(R) - 1 - kernel_dx(K);
-        localparam int ROW_POS = int'(R) + kernel_dy(K);
-        assign early_lanes_o[p][l] = window_q[COL_AGE][ROW_POS];
-      end
-    end
-    assign early_echoes_o = centers_q[R-1];
-  end else begin : g_no_early
-    assign early_lanes_o  = '0;
-    assign early_echoes_o = '0;
-  end
 
   // Checks
 `ifndef BSU_ASSERTIONS_OFF
@@ -273,7 +366,21 @@ module bsu_window_regs
   `BSU_ASSERT(a_final_echo, final_valid_o |-> any_echo(final_echoes_o), clk_i, rst_ni)
   `BSU_ASSERT(a_early_echo, early_valid_o |-> any_echo(early_echoes_o), clk_i, rst_ni)
   `BSU_ASSERT(a_pads_range, 32'(pads_q) <= R, clk_i, rst_ni)
+  `BSU_ASSERT(a_job_count, 32'(job_count_q) <= JOB_DEPTH, clk_i, rst_ni)
+  `BSU_ASSERT(a_marker_no_job, do_marker |-> !job_push, clk_i, rst_ni)
   `BSU_COVER(c_step_on_take, shift && (final_taken || early_taken), clk_i, rst_ni)
+  `BSU_COVER(c_step_past_job, job_push && (job_count_q != '0) && !job_done, clk_i, rst_ni)
+  `BSU_COVER(c_job_queue_full, job_count_q == JOB_COUNT_W'(JOB_DEPTH), clk_i, rst_ni)
+  `BSU_COVER(c_empty_step_past_full,
+             shift && !job_push && (job_count_q == JOB_COUNT_W'(JOB_DEPTH)) && !job_done, clk_i,
+             rst_ni)
+
+  for (genvar i = 0; i < JOB_DEPTH; i++) begin : g_job_checks
+    `BSU_ASSERT(a_job_flags, (32'(job_count_q) > i) == (job_final_q[i] || job_early_q[i]), clk_i,
+                rst_ni)
+    `BSU_ASSERT(a_job_frame, (32'(job_count_q) > i) |-> (job_q[i].parity == parity_q), clk_i,
+                rst_ni)
+  end
   `BSU_COVER(c_partial_drop,
              do_marker && step_abort_i && (scored_q != '0) && (scored_q != step_echoes_i), clk_i,
              rst_ni)
