@@ -79,6 +79,14 @@ module bsu_window_former
   localparam int unsigned STEP_DEPTH = (NUM_HEADS == 1) ? 8 : 4;
   localparam int unsigned IDX_W = $clog2(STEP_DEPTH);
   localparam int unsigned COUNT_Q_W = $clog2(STEP_DEPTH + 1);
+  // Jobs of window positions waiting for the engine. A position's final takes a
+  // cycle per echo and its early work two, and the window moves on while they
+  // wait. Two entries let it pass a lone center, whose early work and final
+  // come at neighbouring positions. A lone head needs four, because its
+  // sweeps use every line-store slot and a narrow frame at the rate rule's
+  // edge leaves one spare slot per pixel, so the queue must take the engine's
+  // backlog when centers of one to three echoes come close together.
+  localparam int unsigned JOB_DEPTH = (NUM_HEADS == 1) ? 4 : 2;
   // Aborts that meet a flush are parked until its own marker is queued. Eight
   // is a pixel FIFO's worth, and a ninth abort in one flush forces the sweeps.
   localparam int unsigned PARK_DEPTH = 8;
@@ -609,7 +617,8 @@ module bsu_window_former
   bsu_window_regs #(
       .HEAD         (HEAD),
       .ECHOES       (ECHOES),
-      .KERNEL_RADIUS(KERNEL_RADIUS)
+      .KERNEL_RADIUS(KERNEL_RADIUS),
+      .JOB_DEPTH    (JOB_DEPTH)
   ) u_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

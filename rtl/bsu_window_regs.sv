@@ -12,7 +12,8 @@ module bsu_window_regs
 #(
     parameter int unsigned HEAD          = 0,
     parameter int unsigned ECHOES        = 3,
-    parameter int unsigned KERNEL_RADIUS = 2
+    parameter int unsigned KERNEL_RADIUS = 2,
+    parameter int unsigned JOB_DEPTH     = 2
 ) (
     input logic clk_i,
     // The assertions' disable condition reads the reset, which lint takes for a synchronous use.
@@ -89,10 +90,7 @@ module bsu_window_regs
     return KMAP_R2[phase][lane];
   endfunction
 
-  // Two entries let a step with work pass the jobs of the step before it, which
-  // is what a lone isolated center needs to cost no step cycle. Entry 0 is the
-  // one presented, and entries move toward it.
-  localparam int unsigned JOB_DEPTH = 2;
+  // Job queue, entry 0 presented and entries moving toward it
   localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
 
   typedef struct packed {
