@@ -42,6 +42,7 @@ module bsu_commit_back_check
   localparam int unsigned R = KERNEL_RADIUS;
   localparam int unsigned STEP_DEPTH = 4;
   localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned JOB_DEPTH = 2;
   localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
   localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   // Tokens taken and not yet done. The scheduler's output register, the
@@ -582,10 +583,26 @@ module bsu_commit_back_check
       end
 
       if (after_marker_q) begin
-        h_marker_empty: assert (!u_former.u_regs.final_q && !u_former.u_regs.early_q &&
+        h_marker_empty: assert ((u_former.u_regs.job_count_q == '0) &&
                                 (u_former.u_regs.pads_q == '0) && !u_former.u_regs.had_work_q);
       end
       if (window_q) h_window_work: assert (u_former.u_regs.had_work_q == work_q);
+      h_job_depth: assert (u_former.u_regs.JOB_DEPTH == JOB_DEPTH);
+      h_job_count: assert (32'(u_former.u_regs.job_count_q) <= JOB_DEPTH);
+    end
+  end
+
+  // Job queue: entries below the count hold a job, and while the window holds
+  // W every queued job is W's
+  for (genvar i = 0; i < JOB_DEPTH; i++) begin : g_job
+    always_comb begin
+      if (rst_ni) begin
+        h_job_flags: assert ((32'(u_former.u_regs.job_count_q) > i) ==
+                             (u_former.u_regs.job_final_q[i] || u_former.u_regs.job_early_q[i]));
+        if (window_q && (32'(u_former.u_regs.job_count_q) > i)) begin
+          h_job_parity: assert (u_former.u_regs.job_q[i].parity == parity_q);
+        end
+      end
     end
   end
 
