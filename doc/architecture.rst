@@ -81,6 +81,25 @@ cycle's pop leaves in the step queue. For the same reason the step queue has
 eight entries with one head and four with more, so a burst of engine work does
 not stop the reads of a lone head.
 
+The window register hands the jobs of every position it reaches to a job queue
+and moves on at once, so a column with work costs the step queue a single cycle
+like any other. Only a position with work takes an entry, and a position without
+work passes even a full queue. The scheduler sees entry 0 just as it would see
+the window itself, one final and one early job of one position, in window order.
+We need the queue because a position's jobs take one cycle per echo for the
+final and two for the early work. Had they held the window that long, the flush
+sweeps behind them would lose their slots, which the rate rule for narrower
+frames does not budget for. Two entries are the fewest that let the window pass
+a lone center, whose early work comes at one position and its final at the
+next. For example, a flushed row with a one-echo center every third column
+keeps the window at one column per cycle while the engine works three cycles in
+three. A lone head gets four entries, because its sweeps take a slot in every
+cycle and a narrow frame at the rule's edge leaves only one spare slot per
+pixel, so the queue has to hold the engine's backlog when centers of one and
+three echoes come close together. An entry holds the lanes, center words, row,
+column and parity of both jobs and their two valid bits, 887 flops at ECHOES 3
+and R 2.
+
 An abort that meets a flush owns no step. Its marker waits in an eight-entry
 queue and follows the flush's own marker in arrival order, while the next frame
 streams in behind the sweeps. An abort in the cycle after a pixel write takes
@@ -111,7 +130,8 @@ slots and statistics from it.
    * - ``bsu_window_park``
      - eight-entry queue of abort markers parked behind a flush
    * - ``bsu_window_regs``
-     - window register, final and early jobs, end-of-frame token
+     - window register, queue of final and early jobs (two entries, four
+       with one head), end-of-frame token
 
 Work items and the engine
 -------------------------
@@ -129,7 +149,9 @@ priority and go round-robin over heads, so a final waits at most
 ``(NUM_HEADS - 1) x ECHOES`` cycles. Early phases fill the other cycles,
 weighted round-robin by ``SCHED_WEIGHT``. A head's final always goes before its
 own early work, because the early work belongs to the next center and would
-overwrite the partial sums.
+overwrite the partial sums. Each head presents the jobs of one window position
+at a time from the head of its job queue, so the next position's final only
+shows once both jobs are taken.
 
 We count a turn in early cycles, so a head with one echo per center gets three
 times the centers of a head with three in the same turn. Every head keeps its own early
