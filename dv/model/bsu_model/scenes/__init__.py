@@ -3,8 +3,8 @@
 from functools import partial
 
 from . import (burst_echoes, coverage, cut_runs, directed, edges, fifo_rate,
-               flush_aborts, flush_echoes, matrix, multihead, narrow_after_flush,
-               random_multihead, randomized, rate, review, software)
+               flush_aborts, flush_echoes, matrix, multihead, random_multihead,
+               randomized, rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -103,10 +103,6 @@ SCENES["burst_starve_equal"] = partial(fifo_rate.build_burst_starve,
 SCENES.update({shape.name: partial(burst_echoes.build_burst_echoes,
                                    shape=shape)
                for shape in burst_echoes.SHAPES})
-SCENES["narrow_after_flush_echoes"] = \
-    narrow_after_flush.build_narrow_after_flush
-SCENES["narrow_after_flush_echoes_95"] = partial(
-    narrow_after_flush.build_narrow_after_flush, budget=0.95)
 SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
                                     parts=rate.ROW_R_PARTS)
 SCENES.update({case.name: partial(flush_echoes.build_flush_echoes, case=case)
