@@ -489,16 +489,52 @@ own, when their echoes keep to the average of the stretch around them.
 
 A center's engine work is released when the pixels R rows below it arrive, so
 the extra work of a burst with more echoes reaches the engine at the pixel
-interval of that later row. While the engine works it off, the head holds only
-its pixel FIFO and its step queue (8 entries at one head, 4 with more). At one
-head, 8 pixels of n echoes in a row are absorbed while
-``8 x n x PHASES <= 21 x P``, with P the pixel interval of the row R rows
-below them, whatever the head's steady load. For example, 8 four-echo pixels
-at R = 2 overflow the FIFO when that row comes at P = 4 and are absorbed at
-P = 5. With more heads the shorter step queue lowers the limit: at two heads
-and P = 4, 8 three-echo pixels overflow even at 25 % of the engine. A filling
-FIFO cuts the other heads' early turns short (see Scheduling and wait bounds),
-which keeps a steady head served beside a bursty one.
+interval of that later row. While the engine works it off, the head holds its
+pixel FIFO, its step queue (8 entries at one head, 4 with more) and its queue
+of window positions with work (4 entries at one head, 2 with more). 8 pixels of
+n echoes in a row are absorbed while ``8 x n x PHASES <= K x P``, with P the
+pixel interval of the row R rows below them. With more than one head, K also
+depends on the steady load of all heads and on whether the burst repeats at the
+same columns in the R rows below it. The table gives, for the ``burst_echoes``
+scenes of ``make test``, the largest ``8 x n x PHASES / P`` that is absorbed at
+every steady load run for that value (25 to 75 % of the engine) and the
+smallest that overflows at one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - heads
+     - K, burst in one row
+     - overflows from
+     - K, burst in R + 1 rows
+     - overflows from
+   * - 1
+     - 22.6
+     - 24
+     - 22.6
+     - 24
+   * - 2
+     - 12
+     - 14.4
+     - 9.6
+     - 12
+   * - 3
+     - 10.3
+     - 12
+     - 10.3
+     - 12
+   * - 4
+     - 9.6
+     - 12
+     - 7.2
+     - 9
+
+For example, at one head 8 four-echo pixels at R = 2 are absorbed when the row
+below them comes at P = 4.25 and overflow at P = 3.5, and at two heads 8
+three-echo pixels in one row are absorbed at P = 6 and overflow at P = 5 when
+the heads need 75 % of the engine. A filling FIFO cuts the other heads' early
+turns short (see Scheduling and wait bounds), which keeps a steady head served
+beside a bursty one.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,
@@ -555,6 +591,15 @@ example, a head with three echoes per pixel that goes from 512 to 16 columns
 needs ``33 x 9 = 297`` engine cycles per pixel in those rows, so a dense wide
 frame followed by a much narrower one needs blanking, or a pixel interval of
 hundreds of cycles, even when the line store keeps up.
+
+The flushed centers count where they are released, ``COLS_prev / COLS`` of them
+in each pixel interval, both in the stretch averages of the general rule and in
+the burst limit, whose P is then the new frame's pixel interval times
+``COLS / COLS_prev``. For example, at one head a 16-column frame whose first
+two rows come at P = 34 after a 512-column frame releases a flushed center
+about every 1.06 cycles, so 8 flushed centers of two echoes in a row (48
+cycles) exceed the burst limit of ``22.6 x 1.06 = 24`` cycles and can overflow
+the pixel FIFO, while the same echoes spread evenly over the row keep up.
 
 Latency
 -------
