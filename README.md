@@ -143,9 +143,9 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.409 ns by the layout estimate (8.007 ns reached); +1.708 ns with ideal clocks and no repair | `make synth` |
 | cells of the default build, with 7 SRAM macros | none set | 126,242 cells (22,341 registers), 3.90 mm2 | `make synth` |
-| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.852 / +4.975 ns | `make pnr` |
-| same: hold slack slow / fast | at least 0 | +0.348 / +0.119 ns | `make pnr` |
-| same: cells, area, utilization, wire length | none set | 138,329 cells after routing (112,223 synthesized), 2.02 mm2 of cells plus 0.81 mm2 of macros in a 5.79 mm2 core, 40.4 % outside the macros, 5.86 m | `make pnr` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.949 / +4.994 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.319 / +0.130 ns | `make pnr` |
+| same: cells, area, utilization, wire length | none set | 152,543 cells after routing (122,147 synthesized), 2.22 mm2 of cells plus 0.81 mm2 of macros in a 6.16 mm2 core, 41.5 % outside the macros, 6.46 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
 | line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,131 of 3,137) and 99.8 % of branches (1,342 of 1,345) over both blocks; the suppressor's files 99.95 % of lines (2,032 of 2,033) and 99.8 % of branches (864 of 866), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.4 % of branches (`bsu_window_flush.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
