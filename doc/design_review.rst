@@ -227,8 +227,9 @@ A later reading of the RTL against the specification worked the same kind of
 cases through the head front end, the register file, the window former and
 the scheduler, and confirmed each finding in simulation. Rows RR-6 to RR-10
 are directed cases at the ports that keep the specification's rate rule, each
-confirmed in simulation before its fix, and row RR-11 comes from a review of
-those fixes by a reviewer who had no part in them.
+confirmed in simulation before its fix, row RR-11 comes from a review of
+those fixes by a reviewer who had no part in them, and row RR-12 is a directed
+case at the ports, confirmed in simulation before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -340,16 +341,33 @@ those fixes by a reviewer who had no part in them.
    * - RR-11
      - One head streams one-echo pixels at P = 4 and sends 8 four-echo pixels
        in a row. Their centers bring 96 engine cycles when the row R rows
-       below arrives, 24 of its pixel intervals, while the head can hold
-       about 21, so the pixel FIFO overflows at any steady load. Two heads at
-       P = 4 overflow with 8 three-echo pixels at 25 % of the engine.
+       below arrives, 24 of its pixel intervals, while the head could hold
+       about 21, so the pixel FIFO overflowed at any steady load. Two heads at
+       P = 4 overflowed with 8 three-echo pixels at 25 % of the engine.
      - frame lost
-     - None in the design. Absorbing any 8-pixel burst would take about 27
-       more entries of pixel FIFO or step queue per head (48 pixel intervals
-       of work at one head, P = 2 and four echoes). The specification states
-       the limit that the design keeps.
-     - Scenes ``burst_echoes_*`` at one and two heads, the failing ones listed
+     - The window's job queue of RR-12 raises what a head holds to 22.6 pixel
+       intervals of work at one head. Absorbing any 8-pixel burst would take
+       about 25 more (48 at one head, P = 2 and four echoes). The
+       specification states the limit that the design keeps, per head count.
+     - Scenes ``burst_echoes_*`` at one to four heads, the failing ones listed
        as known issues.
+   * - RR-12
+     - One head sends a 16-column frame right behind a 512-column frame whose
+       last two rows carry 0.16 valid echoes per pixel, its first two rows at
+       the second bound of the rule for narrower frames. A window position
+       moved on only when the engine had taken all its jobs, so every flushed
+       center with an echo held the flush sweeps for its engine cycles. At one
+       head the sweeps use nearly every line-store slot, and the narrow frame
+       overflowed in row 2.
+     - frame lost
+     - The window puts the jobs of each position with work into a queue of its
+       own (4 entries at one head, 2 with more) and moves on at once, so the
+       engine works while the sweeps read. The specification counts flushed
+       centers where they are released, in the stretch averages and the burst
+       limit.
+     - Scenes ``flush_echoes*`` at one and two heads, ECHOES 1 to 3 and R = 1
+       (the clustered case lies beyond the burst limit and stays listed), the
+       former's unit test and formal ``commit_back``.
 
 Histogram engine review
 -----------------------
