@@ -5,7 +5,8 @@
 // after the scan has read it, or at the seal of a discard group, and the next group fills
 // it at once, starting with the hit that may share the discard seal's entry. Every sealed
 // group waits in a queue and goes to the scan in seal order, a discard group as one empty
-// word.
+// word. A discard seal that finds a discard group still waiting at the tail of the queue
+// takes its place and adds one to its merged frames, so a run of cut frames holds one place.
 
 `include "bsu_assert.svh"
 
@@ -28,18 +29,21 @@ module bsu_hist_accum
     output logic       entry_pop_o,
 
     // Word stream to the scan
-    input  logic                            scan_ready_i,
-    output logic                            word_valid_o,
-    output logic                            word_first_o,
-    output logic                            word_last_o,
-    output logic  [GROUP-1:0][HCOUNT_W-1:0] word_o,
-    output desc_t                           word_desc_o
+    input  logic                                    scan_ready_i,
+    output logic                                    word_valid_o,
+    output logic                                    word_first_o,
+    output logic                                    word_last_o,
+    output logic  [        GROUP-1:0][HCOUNT_W-1:0] word_o,
+    output desc_t                                   word_desc_o,
+    output logic  [FRAME_COUNT_W-1:0]               word_merged_o
 );
 
   localparam int unsigned ADDR_W = $clog2(BINS);
   localparam int unsigned SEL_W = $clog2(GROUP);
   localparam int unsigned WORD_W = GROUP * HCOUNT_W;
   localparam int unsigned LEVEL_W = $clog2(GROUP_QUEUE_DEPTH + 1);
+  localparam int unsigned INDEX_W = $clog2(GROUP_QUEUE_DEPTH);
+  localparam logic [LEVEL_W-1:0] QUEUE_FULL = LEVEL_W'(GROUP_QUEUE_DEPTH);
   localparam logic [ADDR_W-1:0] LAST_BIN = ADDR_W'(BINS - 1);
   localparam logic [HCOUNT_W-1:0] COUNT_MAX = '1;
 
@@ -57,75 +61,91 @@ module bsu_hist_accum
   initial begin
     if (GROUP < 2 || GROUP > (1 << LANE_W)) $fatal(1, "GROUP must be 2 to %0d", 1 << LANE_W);
     if (BINS < 2 || BINS > (1 << BIN_W)) $fatal(1, "BINS must be 2 to %0d", 1 << BIN_W);
+    if (GROUP_QUEUE_DEPTH < 2 || (GROUP_QUEUE_DEPTH & (GROUP_QUEUE_DEPTH - 1)) != 0) begin
+      $fatal(1, "GROUP_QUEUE_DEPTH must be a power of two");
+    end
   end
 
   // Bank ownership
-  bank_state_e               state_q        [2];
-  bank_state_e               state_d        [2];
-  logic                      fill_bank_q;
-  logic                      fill_bank_d;
-  logic                      scan_bank_q;
-  logic        [        1:0] bank_clear;
-  logic        [   BINS-1:0] live_q         [2];
+  bank_state_e                     state_q        [                2];
+  bank_state_e                     state_d        [                2];
+  logic                            fill_bank_q;
+  logic                            fill_bank_d;
+  logic                            scan_bank_q;
+  logic        [              1:0] bank_clear;
+  logic        [         BINS-1:0] live_q         [                2];
 
   // Sealed groups in seal order
-  logic                      queue_full;
-  logic        [LEVEL_W-1:0] queue_count;
-  logic                      queue_empty;
-  logic                      queue_pop;
-  desc_t                     queue_head;
+  desc_t                           queue_desc_q   [GROUP_QUEUE_DEPTH];
+  logic        [FRAME_COUNT_W-1:0] queue_merged_q [GROUP_QUEUE_DEPTH];
+  logic        [      INDEX_W-1:0] queue_write_q;
+  logic        [      INDEX_W-1:0] queue_read_q;
+  logic        [      INDEX_W-1:0] queue_tail;
+  logic        [      LEVEL_W-1:0] queue_count_q;
+  logic                            queue_open_q;
+  logic                            queue_full;
+  logic                            queue_empty;
+  logic                            queue_pop;
+  logic                            queue_push;
+  logic                            merge_open;
+  logic                            merge_ok;
+  logic                            merge;
+  desc_t                           queue_head;
 
   // Hit pipeline, from pop and read to increment and write
-  logic                      seal_waits;
-  logic                      pop;
-  logic                      hit_read;
-  logic                      seal;
-  logic                      keep_seal;
-  logic                      discard_seal;
-  logic                      hit1_q;
-  logic                      bank1_q;
-  logic        [  SEL_W-1:0] lane1_q;
-  logic        [ ADDR_W-1:0] bin1_q;
-  logic                      live1_q;
-  logic                      hit2_q;
-  logic                      bank2_q;
-  logic        [  SEL_W-1:0] lane2_q;
-  logic        [ ADDR_W-1:0] bin2_q;
-  word_t                     count2_q;
-  word_t                     count2_d;
-  word_t                     sum2;
-  logic                      hit3_q;
-  logic                      bank3_q;
-  logic        [ ADDR_W-1:0] bin3_q;
-  word_t                     sum3_q;
+  logic                            seal_waits;
+  logic                            pop;
+  logic                            hit_read;
+  logic                            seal;
+  logic                            keep_seal;
+  logic                            discard_seal;
+  logic                            hit1_q;
+  logic                            bank1_q;
+  logic        [        SEL_W-1:0] lane1_q;
+  logic        [       ADDR_W-1:0] bin1_q;
+  logic                            live1_q;
+  logic                            hit2_q;
+  logic                            bank2_q;
+  logic        [        SEL_W-1:0] lane2_q;
+  logic        [       ADDR_W-1:0] bin2_q;
+  word_t                           count2_q;
+  word_t                           count2_d;
+  word_t                           sum2;
+  logic                            hit3_q;
+  logic                            bank3_q;
+  logic        [       ADDR_W-1:0] bin3_q;
+  word_t                           sum3_q;
 
   // Stream pipeline, from read to output word
-  logic                      head_ready;
-  logic                      stream_start;
-  logic                      discard_start;
-  logic                      scan_bank_busy;
-  logic                      reading_q;
-  logic        [ ADDR_W-1:0] read_addr_q;
-  logic                      data_q;
-  logic        [ ADDR_W-1:0] data_addr_q;
-  logic                      data_live_q;
-  logic                      scan_end;
-  logic                      out_valid_q;
-  logic                      out_first_q;
-  logic                      out_last_q;
-  word_t                     out_word_q;
+  logic                            head_ready;
+  logic                            stream_start;
+  logic                            discard_start;
+  logic                            scan_bank_busy;
+  logic                            reading_q;
+  logic        [       ADDR_W-1:0] read_addr_q;
+  logic                            data_q;
+  logic        [       ADDR_W-1:0] data_addr_q;
+  logic                            data_live_q;
+  logic                            scan_end;
+  logic                            out_valid_q;
+  logic                            out_first_q;
+  logic                            out_last_q;
+  word_t                           out_word_q;
 
   // RAM ports, one per bank
-  logic                      ram_we         [2];
-  logic        [ ADDR_W-1:0] ram_waddr      [2];
-  logic        [ WORD_W-1:0] ram_wdata      [2];
-  logic                      ram_re         [2];
-  logic        [ ADDR_W-1:0] ram_raddr      [2];
-  logic        [ WORD_W-1:0] ram_rdata      [2];
+  logic                            ram_we         [                2];
+  logic        [       ADDR_W-1:0] ram_waddr      [                2];
+  logic        [       WORD_W-1:0] ram_wdata      [                2];
+  logic                            ram_re         [                2];
+  logic        [       ADDR_W-1:0] ram_raddr      [                2];
+  logic        [       WORD_W-1:0] ram_rdata      [                2];
 
   // Pop
-  // A seal needs a place in the queue, a hit only the fill bank.
-  assign seal_waits   = entry_i.seal && queue_full;
+  // A seal needs a place in the queue or a discard group to merge into, a hit only the
+  // fill bank. The merge decision uses the descriptor FIFO head and registers only, so it
+  // stays off the late path from the hit FIFO head to the slot enables.
+  assign merge_ok     = entry_desc_i.discard && merge_open;
+  assign seal_waits   = entry_i.seal && queue_full && !merge_ok;
   assign pop          = entry_valid_i && (state_q[fill_bank_q] == BANK_FILL) && !seal_waits;
   assign hit_read     = pop && entry_i.hit;
   assign seal         = pop && entry_i.seal;
@@ -195,22 +215,44 @@ module bsu_hist_accum
   end
 
   // Group queue
-  bsu_fifo #(
-      .WIDTH($bits(desc_t)),
-      .DEPTH(GROUP_QUEUE_DEPTH)
-  ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (seal),
-      .data_i (entry_desc_i),
-      .full_o (queue_full),
-      .pop_i  (queue_pop),
-      .data_o (queue_head),
-      .empty_o(queue_empty),
-      .count_o(queue_count)
-  );
+  // The tail stays open for merges while it holds a discard group, up to the cycle in which
+  // that group leaves as the only entry, because the scan takes its descriptor then.
+  assign queue_full  = (queue_count_q == QUEUE_FULL);
+  assign queue_empty = (queue_count_q == '0);
+  assign queue_pop   = out_valid_q && out_last_q;
+  assign queue_tail  = queue_write_q - INDEX_W'(1);
+  assign merge_open  = queue_open_q && !(queue_pop && queue_count_q == LEVEL_W'(1));
+  assign merge       = seal && merge_ok;
+  assign queue_push  = seal && !merge_ok;
+  assign queue_head  = queue_desc_q[queue_read_q];
 
-  assign queue_pop = out_valid_q && out_last_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_count_q <= '0;
+      queue_open_q  <= 1'b0;
+    end else begin
+      if (queue_push) queue_write_q <= queue_write_q + INDEX_W'(1);
+      if (queue_pop) queue_read_q <= queue_read_q + INDEX_W'(1);
+      queue_count_q <= queue_count_q + LEVEL_W'(queue_push) - LEVEL_W'(queue_pop);
+      if (queue_push) begin
+        queue_open_q <= entry_desc_i.discard;
+      end else if (queue_pop && queue_count_q == LEVEL_W'(1)) begin
+        queue_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // A merge keeps the newest frame's descriptor, whose statistics are the ones published.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < GROUP_QUEUE_DEPTH; i++) begin
+      if (seal && (merge_ok ? (queue_tail == INDEX_W'(i)) : (queue_write_q == INDEX_W'(i)))) begin
+        queue_desc_q[i]   <= entry_desc_i;
+        queue_merged_q[i] <= merge_ok ? queue_merged_q[i] + FRAME_COUNT_W'(1) : '0;
+      end
+    end
+  end
 
   // Hit pipeline control
   // A discard seal drops its group's hits still in the pipeline, so that none of them is
@@ -310,11 +352,12 @@ module bsu_hist_accum
     else if (discard_start) out_word_q <= '0;
   end
 
-  assign word_valid_o = out_valid_q;
-  assign word_first_o = out_first_q;
-  assign word_last_o  = out_last_q;
-  assign word_o       = out_word_q;
-  assign word_desc_o  = queue_head;
+  assign word_valid_o  = out_valid_q;
+  assign word_first_o  = out_first_q;
+  assign word_last_o   = out_last_q;
+  assign word_o        = out_word_q;
+  assign word_desc_o   = queue_head;
+  assign word_merged_o = queue_merged_q[queue_read_q];
 
   // Bank RAMs
   // A hit writes the whole word, because the other lanes of a word that was not live
@@ -354,10 +397,15 @@ module bsu_hist_accum
   // Entries
   `BSU_ASSERT(a_pop_with_fill_bank,
               entry_pop_o |-> entry_valid_i && state_q[fill_bank_q] == BANK_FILL, clk_i, rst_ni)
-  `BSU_ASSERT(a_seal_with_room, seal |-> !queue_full, clk_i, rst_ni)
+  `BSU_ASSERT(a_push_with_room, queue_push |-> !queue_full, clk_i, rst_ni)
+  `BSU_ASSERT(a_pop_when_queued, queue_pop |-> !queue_empty, clk_i, rst_ni)
+  `BSU_ASSERT(a_merge_into_discard, merge |-> !queue_empty && queue_desc_q[queue_tail].discard,
+              clk_i, rst_ni)
+  `BSU_ASSERT(a_room_while_filling, state_q[fill_bank_q] == BANK_FILL |-> !queue_full, clk_i,
+              rst_ni)
   `BSU_ASSERT(
       a_sealed_banks_queued,
-      32'(state_q[0] inside {BANK_SEALED, BANK_SCANNING}) + 32'(state_q[1] inside {BANK_SEALED, BANK_SCANNING}) <= 32'(queue_count),
+      32'(state_q[0] inside {BANK_SEALED, BANK_SCANNING}) + 32'(state_q[1] inside {BANK_SEALED, BANK_SCANNING}) <= 32'(queue_count_q),
       clk_i, rst_ni)
   `BSU_ASSERT(a_hit_in_range, hit_read |-> (32'(entry_i.bin) < BINS && 32'(entry_i.lane) < GROUP),
               clk_i, rst_ni)
@@ -385,6 +433,8 @@ module bsu_hist_accum
       a_discard_word,
       (word_valid_o && word_desc_o.discard) |-> (word_first_o && word_last_o && word_o == '0),
       clk_i, rst_ni)
+  `BSU_ASSERT(a_kept_unmerged, (word_valid_o && !word_desc_o.discard) |-> (word_merged_o == '0),
+              clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Reference counts of both banks, checked on every word the stream reads
@@ -437,10 +487,9 @@ module bsu_hist_accum
               (hit1_q && hit3_q && bank3_q == bank1_q) |-> !clear1_q[bank1_q] && !clear2_q[bank1_q],
               clk_i, rst_ni)
 
-  // Descriptors in seal order, for the words that follow
-  localparam int unsigned INDEX_W = $clog2(GROUP_QUEUE_DEPTH);
-
+  // Descriptors in seal order, for the words that follow. A merge replaces the last one.
   desc_t seal_desc_q[GROUP_QUEUE_DEPTH];
+  logic [FRAME_COUNT_W-1:0] seal_merged_q[GROUP_QUEUE_DEPTH];
   logic [INDEX_W-1:0] seal_index_q;
   logic [INDEX_W-1:0] stream_index_q;
 
@@ -449,17 +498,25 @@ module bsu_hist_accum
       seal_index_q   <= '0;
       stream_index_q <= '0;
     end else begin
-      if (seal) seal_index_q <= seal_index_q + INDEX_W'(1);
+      if (seal && !merge) seal_index_q <= seal_index_q + INDEX_W'(1);
       if (word_valid_o && word_last_o) stream_index_q <= stream_index_q + INDEX_W'(1);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (seal) seal_desc_q[seal_index_q] <= entry_desc_i;
+    if (merge) begin
+      seal_desc_q[seal_index_q-INDEX_W'(1)]   <= entry_desc_i;
+      seal_merged_q[seal_index_q-INDEX_W'(1)] <= seal_merged_q[seal_index_q-INDEX_W'(1)] + 1'b1;
+    end else if (seal) begin
+      seal_desc_q[seal_index_q]   <= entry_desc_i;
+      seal_merged_q[seal_index_q] <= '0;
+    end
   end
 
   `BSU_ASSERT(a_word_desc_of_seal, word_valid_o |-> (word_desc_o == seal_desc_q[stream_index_q]),
               clk_i, rst_ni)
+  `BSU_ASSERT(a_word_merged_of_seal,
+              word_valid_o |-> (word_merged_o == seal_merged_q[stream_index_q]), clk_i, rst_ni)
 
   // Reference counter of the words of a stream
   logic [  ADDR_W:0] stream_words_q;
@@ -536,8 +593,8 @@ module bsu_hist_accum
   `BSU_COVER(c_fill_with_discard, hit_read && discard_seal, clk_i, rst_ni)
   `BSU_COVER(c_discard_before_sealed, discard_start && state_q[scan_bank_q] == BANK_SEALED, clk_i,
              rst_ni)
-  `BSU_COVER(c_seal_waits_for_queue,
-             entry_valid_i && entry_i.seal && queue_full && state_q[fill_bank_q] == BANK_FILL,
-             clk_i, rst_ni)
+  `BSU_COVER(c_merge, merge, clk_i, rst_ni)
+  `BSU_COVER(c_merge_into_leaving_head, merge && queue_pop, clk_i, rst_ni)
+  `BSU_COVER(c_merge_after_stream, merge && !queue_desc_q[queue_read_q].discard, clk_i, rst_ni)
 
 endmodule

@@ -3,7 +3,8 @@
 // items then pass a fixed pipeline, one a cycle, with the sub-bin offset from a restoring divider.
 // The send side reads the place back right behind the writes, spaces pixel starts by the group's
 // PIXEL_GAP and feeds a four-beat output FIFO. Frame statistics are counted as items are taken,
-// so discard groups are dropped there.
+// so discard groups are dropped there. A discard group with cut frames merged into it publishes
+// all of them at once, with the statistics of the last.
 
 `include "bsu_assert.svh"
 
@@ -21,11 +22,12 @@ module bsu_hist_echo
     // verilator lint_on SYNCASYNCNET
 
     // Items from the scan
-    input  logic                item_valid_i,
-    output logic                item_ready_o,
-    input  item_t               item_i,
-    input  desc_t               group_desc_i,
-    input  logic  [EVICT_W-1:0] group_evicted_i,
+    input  logic                      item_valid_i,
+    output logic                      item_ready_o,
+    input  item_t                     item_i,
+    input  desc_t                     group_desc_i,
+    input  logic  [FRAME_COUNT_W-1:0] group_merged_i,
+    input  logic  [      EVICT_W-1:0] group_evicted_i,
 
     // Echo beats
     output logic      m_axis_tvalid_o,
@@ -34,8 +36,9 @@ module bsu_hist_echo
     output out_user_t m_axis_tuser_o,
 
     // Frame statistics
-    output logic         publish_o,
-    output frame_stats_t stats_o
+    output logic                             publish_o,
+    output logic         [FRAME_COUNT_W-1:0] frames_o,
+    output frame_stats_t                     stats_o
 );
 
   localparam int unsigned GROUP_BEATS = GROUP * ECHOES;
@@ -542,21 +545,24 @@ module bsu_hist_echo
   localparam int unsigned COUNT_PILEUP = 4;
 
   typedef struct packed {
-    logic      aborted;
-    cause_e    cause;
-    in_stats_t ingress;
+    logic                     aborted;
+    cause_e                   cause;
+    in_stats_t                ingress;
+    logic                     merged;
+    logic [FRAME_COUNT_W-1:0] frames;
   } frame_info_t;
 
-  logic                                    group_end;
-  logic                                    frame_end;
-  logic        [COUNTERS-1:0][EVICT_W-1:0] increment_q;
-  logic                                    frame_end_q;
-  logic                                    close_q;
-  logic                                    publish_q;
-  frame_info_t                             frame_info_q;
-  frame_info_t                             closing_info_q;
-  frame_info_t                             published_q;
-  logic        [COUNTERS-1:0][ STAT_W-1:0] settled_q;
+  logic                                         group_end;
+  logic                                         frame_end;
+  logic        [     COUNTERS-1:0][EVICT_W-1:0] increment_q;
+  logic                                         frame_end_q;
+  logic                                         close_q;
+  logic                                         publish_q;
+  frame_info_t                                  frame_info_q;
+  frame_info_t                                  closing_info_q;
+  frame_info_t                                  published_q;
+  logic        [FRAME_COUNT_W-1:0]              frames;
+  logic        [     COUNTERS-1:0][ STAT_W-1:0] settled_q;
 
   assign group_end = keep && item_i.group_last;
   assign frame_end = take && item_i.group_last && group_desc_i.frame_end;
@@ -581,11 +587,18 @@ module bsu_hist_echo
   end
 
   // Descriptor fields of the frame, moved along with its close
+  // The last frame of a merged run has no group of its own before its discard group, so its
+  // group counts are zero. The counters then hold those of the run's first frame, which are
+  // not published.
+  assign frames = group_merged_i + FRAME_COUNT_W'(1);
+
   always_ff @(posedge clk_i) begin
     if (frame_end) begin
       frame_info_q.aborted <= group_desc_i.discard;
       frame_info_q.cause   <= group_desc_i.cause;
       frame_info_q.ingress <= group_desc_i.stats;
+      frame_info_q.merged  <= (group_merged_i != '0);
+      frame_info_q.frames  <= frames;
     end
     if (frame_end_q) begin
       closing_info_q <= frame_info_q;
@@ -594,7 +607,13 @@ module bsu_hist_echo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      published_q <= '{aborted: 1'b0, cause: CAUSE_NONE, ingress: '0};
+      published_q <= '{
+          aborted: 1'b0,
+          cause: CAUSE_NONE,
+          ingress: '0,
+          merged: 1'b0,
+          frames: FRAME_COUNT_W'(1)
+      };
     end else if (close_q) begin
       published_q <= closing_info_q;
     end
@@ -625,7 +644,7 @@ module bsu_hist_echo
           low_q        <= increment_q[c][LOW_W-1:0];
           carry_q      <= 1'b0;
           high_q       <= '0;
-          settled_q[c] <= {high_sum, low_q};
+          settled_q[c] <= closing_info_q.merged ? '0 : {high_sum, low_q};
         end else begin
           low_q   <= low_sum[LOW_W-1:0];
           carry_q <= low_sum[LOW_W];
@@ -636,6 +655,7 @@ module bsu_hist_echo
   end
 
   assign publish_o            = publish_q;
+  assign frames_o             = published_q.frames;
   assign stats_o.aborted      = published_q.aborted;
   assign stats_o.cause        = published_q.cause;
   assign stats_o.hits         = published_q.ingress.hits;
@@ -723,6 +743,12 @@ module bsu_hist_echo
   `BSU_ASSERT_KNOWN(a_ready_known, item_ready_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_valid_known, m_axis_tvalid_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_publish_known, publish_o, clk_i, rst_ni)
+  `BSU_ASSERT(a_merged_on_discard, (take && group_merged_i != '0) |-> group_desc_i.discard, clk_i,
+              rst_ni)
+  `BSU_ASSERT(
+      a_merged_frames_empty,
+      publish_o && published_q.merged |-> (stats_o.groups == '0) && (stats_o.pixels == '0) && (stats_o.echoes == '0) && (stats_o.evicted == '0) && (stats_o.pileup == '0),
+      clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Valid bit and markers of every kept item, in take order
@@ -771,6 +797,10 @@ module bsu_hist_echo
   `BSU_COVER(c_full_step, divided_valid && divided.full, clk_i, rst_ni)
   `BSU_COVER(c_range_saturated, divided_valid && (range > RANGE_LIMIT), clk_i, rst_ni)
   `BSU_COVER(c_discard_taken, take && group_desc_i.discard, clk_i, rst_ni)
+  `BSU_COVER(c_merged_taken, take && group_merged_i != '0, clk_i, rst_ni)
+  `BSU_COVER(c_merged_after_groups,
+             close_q && closing_info_q.merged && (g_counter[COUNT_GROUPS].low_q != '0), clk_i,
+             rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Raster order of the groups as they are taken, discard groups included

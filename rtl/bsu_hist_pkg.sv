@@ -39,6 +39,7 @@ package bsu_hist_pkg;
   localparam int unsigned EVICT_W = 16;
   localparam int unsigned STAT_W = 28;
   localparam int unsigned ERR_CNT_W = 16;
+  localparam int unsigned FRAME_COUNT_W = 16;
 
   // Output beat fields, the suppressor's ingress format
   localparam int unsigned RANGE_W = 14;

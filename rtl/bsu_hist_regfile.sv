@@ -46,12 +46,13 @@ module bsu_hist_regfile
     input  logic [NUM_HEADS-1:0] commit_i,
 
     // Events and status
-    input logic         [NUM_HEADS-1:0] event_valid_i,
-    input cause_e       [NUM_HEADS-1:0] event_cause_i,
-    input logic         [NUM_HEADS-1:0] in_frame_i,
-    input logic         [NUM_HEADS-1:0] discarding_i,
-    input logic         [NUM_HEADS-1:0] publish_i,
-    input frame_stats_t [NUM_HEADS-1:0] stats_i
+    input logic         [NUM_HEADS-1:0]                    event_valid_i,
+    input cause_e       [NUM_HEADS-1:0]                    event_cause_i,
+    input logic         [NUM_HEADS-1:0]                    in_frame_i,
+    input logic         [NUM_HEADS-1:0]                    discarding_i,
+    input logic         [NUM_HEADS-1:0]                    publish_i,
+    input logic         [NUM_HEADS-1:0][FRAME_COUNT_W-1:0] frames_i,
+    input frame_stats_t [NUM_HEADS-1:0]                    stats_i
 );
 
   localparam int unsigned WORD_W = 6;
@@ -210,6 +211,7 @@ module bsu_hist_regfile
         .in_frame_i   (in_frame_i[h]),
         .discarding_i (discarding_i[h]),
         .publish_i    (publish_i[h]),
+        .frames_i     (frames_i[h]),
         .stats_i      (stats_i[h])
     );
   end

@@ -37,17 +37,17 @@ module bsu_hist_regfile_head
     input  logic commit_i,
 
     // Events and status
-    input logic         event_valid_i,
-    input cause_e       event_cause_i,
-    input logic         in_frame_i,
-    input logic         discarding_i,
-    input logic         publish_i,
-    input frame_stats_t stats_i
+    input logic                             event_valid_i,
+    input cause_e                           event_cause_i,
+    input logic                             in_frame_i,
+    input logic                             discarding_i,
+    input logic                             publish_i,
+    input logic         [FRAME_COUNT_W-1:0] frames_i,
+    input frame_stats_t                     stats_i
 );
 
   localparam int unsigned WORDS = 2 ** WORD_W;
   localparam int unsigned ERROR_COUNTERS = 7;
-  localparam int unsigned FRAME_COUNT_W = 16;
   localparam int unsigned STAT_WORDS = 9;
 
   // Word offsets of the head block
@@ -308,7 +308,7 @@ module bsu_hist_regfile_head
       frame_count_q <= '0;
       stats_q <= '0;
     end else if (publish_i) begin
-      frame_count_q <= frame_count_q + 1'b1;
+      frame_count_q <= frame_count_q + frames_i;
       stats_q <= stats_i;
     end
   end
@@ -336,6 +336,7 @@ module bsu_hist_regfile_head
   `BSU_ASSERT_KNOWN(a_shadow_known, shadow_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_event_known, event_valid_i, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_publish_known, publish_i, clk_i, rst_ni)
+  `BSU_ASSERT(a_frames_published, publish_i |-> (frames_i != '0), clk_i, rst_ni)
   // verilog_format: on
 
   // Cover points

@@ -3,7 +3,8 @@
 // carry the survival counts far enough to evaluate the windows up to b = BINS. Once the lanes
 // are through, their echo lists leave lane by lane as items, and only after the group's last
 // item do we take the next stream. A discard group comes as one word and skips the lanes, so
-// it leaves at once as a single empty item that ends the group.
+// it leaves at once as a single empty item that ends the group, with the count of cut frames
+// merged into it.
 
 `include "bsu_assert.svh"
 
@@ -21,19 +22,21 @@ module bsu_hist_scan
     // verilator lint_on SYNCASYNCNET
 
     // Word stream
-    output logic                            scan_ready_o,
-    input  logic                            word_valid_i,
-    input  logic                            word_first_i,
-    input  logic                            word_last_i,
-    input  logic  [GROUP-1:0][HCOUNT_W-1:0] word_i,
-    input  desc_t                           word_desc_i,
+    output logic                                    scan_ready_o,
+    input  logic                                    word_valid_i,
+    input  logic                                    word_first_i,
+    input  logic                                    word_last_i,
+    input  logic  [        GROUP-1:0][HCOUNT_W-1:0] word_i,
+    input  desc_t                                   word_desc_i,
+    input  logic  [FRAME_COUNT_W-1:0]               word_merged_i,
 
     // Item stream
-    output logic                item_valid_o,
-    input  logic                item_ready_i,
-    output item_t               item_o,
-    output desc_t               group_desc_o,
-    output logic  [EVICT_W-1:0] group_evicted_o
+    output logic                      item_valid_o,
+    input  logic                      item_ready_i,
+    output item_t                     item_o,
+    output desc_t                     group_desc_o,
+    output logic  [FRAME_COUNT_W-1:0] group_merged_o,
+    output logic  [      EVICT_W-1:0] group_evicted_o
 );
 
   localparam int unsigned COUNT_W = $clog2(ECHOES + 1);
@@ -53,6 +56,7 @@ module bsu_hist_scan
 
   scan_state_e state_q;
   desc_t desc_q;
+  logic [FRAME_COUNT_W-1:0] merged_q;
   logic [FLUSH_W-1:0] flush_left_q;
   logic [EVICT_W-1:0] evicted_q;
 
@@ -92,9 +96,11 @@ module bsu_hist_scan
   // Group descriptor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_q <= '0;
+      desc_q   <= '0;
+      merged_q <= '0;
     end else if (take_first) begin
-      desc_q <= word_desc_i;
+      desc_q   <= word_desc_i;
+      merged_q <= word_merged_i;
     end
   end
 
@@ -253,6 +259,7 @@ module bsu_hist_scan
   assign item_valid_o    = item_valid_q;
   assign item_o          = item_q;
   assign group_desc_o    = desc_q;
+  assign group_merged_o  = merged_q;
   assign group_evicted_o = evicted_q;
 
   // Checks
@@ -282,9 +289,10 @@ module bsu_hist_scan
   `BSU_ASSERT(a_lanes_in_step, lane_done == {GROUP{lane_done[0]}}, clk_i, rst_ni)
   `BSU_ASSERT(a_item_held, (item_valid_o && !item_ready_i) |=> (item_valid_o && $stable(item_o)),
               clk_i, rst_ni)
-  `BSU_ASSERT(a_group_held, item_valid_o |-> $stable(group_desc_o) && $stable(group_evicted_o),
-              clk_i, rst_ni)
-  `BSU_ASSERT(a_desc_held, (state_q != SCAN_IDLE) |=> $stable(desc_q), clk_i, rst_ni)
+  `BSU_ASSERT(a_group_held, item_valid_o |-> $stable(group_desc_o) && $stable(group_merged_o)
+                            && $stable(group_evicted_o), clk_i, rst_ni)
+  `BSU_ASSERT(a_kept_unmerged, (take_stream |-> word_merged_i == '0), clk_i, rst_ni)
+  `BSU_ASSERT(a_desc_held, (state_q != SCAN_IDLE) |=> $stable({desc_q, merged_q}), clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_ready_known, scan_ready_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_item_valid_known, item_valid_o, clk_i, rst_ni)
   `BSU_ASSERT_KNOWN(a_item_known, item_valid_o ? item_o : '0, clk_i, rst_ni)

@@ -65,24 +65,25 @@ module bsu_hist_top
   );
 
   // Register file links
-  logic         [NUM_HEADS-1:0] head_enable;
-  cfg_t         [NUM_HEADS-1:0] head_shadow;
-  logic         [NUM_HEADS-1:0] head_arm;
-  logic         [NUM_HEADS-1:0] head_commit;
-  logic         [NUM_HEADS-1:0] head_event_valid;
-  cause_e       [NUM_HEADS-1:0] head_event_cause;
-  logic         [NUM_HEADS-1:0] head_in_frame;
-  logic         [NUM_HEADS-1:0] head_discarding;
-  logic         [NUM_HEADS-1:0] head_publish;
-  frame_stats_t [NUM_HEADS-1:0] head_stats;
+  logic         [NUM_HEADS-1:0]                    head_enable;
+  cfg_t         [NUM_HEADS-1:0]                    head_shadow;
+  logic         [NUM_HEADS-1:0]                    head_arm;
+  logic         [NUM_HEADS-1:0]                    head_commit;
+  logic         [NUM_HEADS-1:0]                    head_event_valid;
+  cause_e       [NUM_HEADS-1:0]                    head_event_cause;
+  logic         [NUM_HEADS-1:0]                    head_in_frame;
+  logic         [NUM_HEADS-1:0]                    head_discarding;
+  logic         [NUM_HEADS-1:0]                    head_publish;
+  logic         [NUM_HEADS-1:0][FRAME_COUNT_W-1:0] head_frames;
+  frame_stats_t [NUM_HEADS-1:0]                    head_stats;
 
   // Handshake outputs held low in reset
   // A flop behind the synchronizer that powers up set is only cleared at the first
   // clock edge, so we gate the handshake outputs with the reset as well.
-  logic         [NUM_HEADS-1:0] head_tready;
-  logic         [NUM_HEADS-1:0] head_tvalid;
-  logic                         regfile_pready;
-  logic                         regfile_irq;
+  logic         [NUM_HEADS-1:0]                    head_tready;
+  logic         [NUM_HEADS-1:0]                    head_tvalid;
+  logic                                            regfile_pready;
+  logic                                            regfile_irq;
 
   assign s_axis_tready_o = head_tready & {NUM_HEADS{rst_n}};
   assign m_axis_tvalid_o = head_tvalid & {NUM_HEADS{rst_n}};
@@ -91,23 +92,25 @@ module bsu_hist_top
 
   // Head pipelines
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
-    logic                                   entry_valid;
-    hit_entry_t                             entry;
-    logic                                   entry_pop;
-    desc_t                                  entry_desc;
-    logic                                   scan_ready;
-    logic                                   word_valid;
-    logic                                   word_first;
-    logic                                   word_last;
-    logic       [  GROUP-1:0][HCOUNT_W-1:0] word;
-    desc_t                                  word_desc;
-    logic                                   item_valid;
-    logic                                   item_ready;
-    item_t                                  item;
-    desc_t                                  group_desc;
-    logic       [EVICT_W-1:0]               group_evicted;
-    out_beat_t                              out_beat;
-    out_user_t                              out_user;
+    logic                                         entry_valid;
+    hit_entry_t                                   entry;
+    logic                                         entry_pop;
+    desc_t                                        entry_desc;
+    logic                                         scan_ready;
+    logic                                         word_valid;
+    logic                                         word_first;
+    logic                                         word_last;
+    logic       [        GROUP-1:0][HCOUNT_W-1:0] word;
+    desc_t                                        word_desc;
+    logic       [FRAME_COUNT_W-1:0]               word_merged;
+    logic                                         item_valid;
+    logic                                         item_ready;
+    item_t                                        item;
+    desc_t                                        group_desc;
+    logic       [FRAME_COUNT_W-1:0]               group_merged;
+    logic       [      EVICT_W-1:0]               group_evicted;
+    out_beat_t                                    out_beat;
+    out_user_t                                    out_user;
 
     bsu_hist_ingress #(
         .GROUP   (GROUP),
@@ -150,7 +153,8 @@ module bsu_hist_top
         .word_first_o (word_first),
         .word_last_o  (word_last),
         .word_o       (word),
-        .word_desc_o  (word_desc)
+        .word_desc_o  (word_desc),
+        .word_merged_o(word_merged)
     );
 
     bsu_hist_scan #(
@@ -166,10 +170,12 @@ module bsu_hist_top
         .word_last_i    (word_last),
         .word_i         (word),
         .word_desc_i    (word_desc),
+        .word_merged_i  (word_merged),
         .item_valid_o   (item_valid),
         .item_ready_i   (item_ready),
         .item_o         (item),
         .group_desc_o   (group_desc),
+        .group_merged_o (group_merged),
         .group_evicted_o(group_evicted)
     );
 
@@ -184,12 +190,14 @@ module bsu_hist_top
         .item_ready_o   (item_ready),
         .item_i         (item),
         .group_desc_i   (group_desc),
+        .group_merged_i (group_merged),
         .group_evicted_i(group_evicted),
         .m_axis_tvalid_o(head_tvalid[h]),
         .m_axis_tready_i(m_axis_tready_i[h]),
         .m_axis_tdata_o (out_beat),
         .m_axis_tuser_o (out_user),
         .publish_o      (head_publish[h]),
+        .frames_o       (head_frames[h]),
         .stats_o        (head_stats[h])
     );
 
@@ -226,6 +234,7 @@ module bsu_hist_top
       .in_frame_i   (head_in_frame),
       .discarding_i (head_discarding),
       .publish_i    (head_publish),
+      .frames_i     (head_frames),
       .stats_i      (head_stats)
   );
 
