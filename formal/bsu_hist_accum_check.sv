@@ -33,6 +33,7 @@ module bsu_hist_accum_check
   logic                            word_last;
   logic  [GROUP-1:0][HCOUNT_W-1:0] word;
   desc_t                           word_desc;
+  logic  [FRAME_COUNT_W-1:0]       word_merged;
 
   bsu_hist_accum #(
       .GROUP(GROUP),
@@ -49,7 +50,8 @@ module bsu_hist_accum_check
       .word_first_o (word_first),
       .word_last_o  (word_last),
       .word_o       (word),
-      .word_desc_o  (word_desc)
+      .word_desc_o  (word_desc),
+      .word_merged_o(word_merged)
   );
 
   // Reset in the first cycle, free after that. The initial value exists for
@@ -108,22 +110,35 @@ module bsu_hist_accum_check
   end
 
   // Sealed groups in seal order, discard groups included
-  // A seal into a full queue is reported by the checks below.
-  logic  [HCOUNT_W-1:0] queue_count_q  [DEPTH];
-  logic                 queue_discard_q[DEPTH];
-  desc_t                queue_desc_q   [DEPTH];
-  logic  [ LEVEL_W-1:0] queue_level_q;
-  logic  [ LEVEL_W-1:0] push_slot;
-  logic                 queue_pop;
+  // A discard seal merges into a discard group waiting at the tail, unless that group is
+  // the only one and leaves in this cycle. A push into a full queue is reported below.
+  logic  [     HCOUNT_W-1:0] queue_count_q  [DEPTH];
+  logic                      queue_discard_q[DEPTH];
+  desc_t                     queue_desc_q   [DEPTH];
+  logic  [FRAME_COUNT_W-1:0] queue_merged_q [DEPTH];
+  logic  [      LEVEL_W-1:0] queue_level_q;
+  logic  [      LEVEL_W-1:0] push_slot;
+  logic  [      LEVEL_W-1:0] tail_slot;
+  logic  [      LEVEL_W-1:0] merge_slot;
+  logic                      queue_pop;
+  logic                      tail_discard;
+  logic                      merge;
+  logic                      push;
 
-  assign queue_pop = word_valid && word_last;
-  assign push_slot = queue_level_q - LEVEL_W'(queue_pop);
+  assign queue_pop    = word_valid && word_last;
+  assign push_slot    = queue_level_q - LEVEL_W'(queue_pop);
+  assign tail_slot    = queue_level_q - LEVEL_W'(1);
+  assign merge_slot   = tail_slot - LEVEL_W'(queue_pop);
+  assign tail_discard = queue_level_q != '0 && queue_discard_q[INDEX_W'(tail_slot)];
+  assign merge        = discard_seal && tail_discard &&
+                        !(queue_pop && queue_level_q == LEVEL_W'(1));
+  assign push         = seal && !merge;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_level_q <= '0;
     end else begin
-      queue_level_q <= queue_level_q + LEVEL_W'(seal) - LEVEL_W'(queue_pop);
+      queue_level_q <= queue_level_q + LEVEL_W'(push) - LEVEL_W'(queue_pop);
     end
   end
 
@@ -133,11 +148,17 @@ module bsu_hist_accum_check
         queue_count_q[i]   <= queue_count_q[i+1];
         queue_discard_q[i] <= queue_discard_q[i+1];
         queue_desc_q[i]    <= queue_desc_q[i+1];
+        queue_merged_q[i]  <= queue_merged_q[i+1];
       end
-      if (seal && 32'(push_slot) == i) begin
+      if (push && 32'(push_slot) == i) begin
         queue_count_q[i]   <= sealed_count;
         queue_discard_q[i] <= entry_desc_i.discard;
         queue_desc_q[i]    <= entry_desc_i;
+        queue_merged_q[i]  <= '0;
+      end
+      if (merge && 32'(merge_slot) == i) begin
+        queue_desc_q[i]   <= entry_desc_i;
+        queue_merged_q[i] <= queue_merged_q[INDEX_W'(tail_slot)] + 1'b1;
       end
     end
   end
@@ -233,7 +254,10 @@ module bsu_hist_accum_check
       a_bank_apart : assert ((accumulated & scanned) == '0);
       if (freed_q[0]) a_freed_zero_0 : assert (value[0] == '0);
       if (freed_q[1]) a_freed_zero_1 : assert (value[1] == '0);
-      a_queue_room : assert (!(seal && 32'(queue_level_q) == DEPTH && !queue_pop));
+      a_queue_room : assert (!(push && 32'(queue_level_q) == DEPTH));
+      if (entry_valid_i && 2'(u_accum.state_q[u_accum.fill_bank_q]) == 2'd1) begin
+        a_no_wait_with_bank : assert (entry_pop);
+      end
       if (discarded_q && entry_valid_i && !entry_i.seal) a_discard_hand_back : assert (entry_pop);
 
       if (word_valid) begin
@@ -248,6 +272,7 @@ module bsu_hist_accum_check
           end
         end
         if (CHECK_DESC) a_desc : assert (word_desc == queue_desc_q[0]);
+        a_merged : assert (word_merged == queue_merged_q[0]);
       end else begin
         a_stream_unbroken : assert (stream_bin_q == '0);
       end
@@ -292,7 +317,7 @@ module bsu_hist_accum_check
   assign scan_bank = u_accum.scan_bank_q;
   assign fill_bank = u_accum.fill_bank_q;
   assign streaming = u_accum.reading_q || u_accum.data_q;
-  assign read_ptr  = 2'(u_accum.u_queue.read_ptr_q);
+  assign read_ptr  = 2'(u_accum.queue_read_q);
 
   // Kept groups that still hold a bank, in seal order
   always_comb begin
@@ -323,8 +348,15 @@ module bsu_hist_accum_check
   always_comb begin
     if (rst_ni && HELPERS) begin
       // Queue and bank states
-      h_level : assert (32'(queue_level_q) <= DEPTH && queue_level_q == u_accum.u_queue.count_q);
-      h_write_ptr : assert (u_accum.u_queue.write_ptr_q == 2'(read_ptr + 2'(queue_level_q)));
+      h_level : assert (32'(queue_level_q) <= DEPTH && queue_level_q == u_accum.queue_count_q);
+      h_write_ptr : assert (u_accum.queue_write_q == 2'(read_ptr + 2'(queue_level_q)));
+      h_open : assert (u_accum.queue_open_q == tail_discard);
+      // A kept group at the head that streams or sends its last word keeps the fourth place
+      // free, and so does a bank in fill.
+      if (queue_level_q != '0 && !queue_discard_q[0] && (streaming || word_valid)) begin
+        h_stream_room : assert (32'(queue_level_q) < DEPTH);
+      end
+      if (state[fill_bank] == BANK_FILL) h_fill_room : assert (32'(queue_level_q) < DEPTH);
       h_kept : assert (kept <= (LEVEL_W + 1)'(2));
       if (kept == '0) begin
         h_states_0 :
@@ -408,12 +440,15 @@ module bsu_hist_accum_check
   for (genvar i = 0; i < DEPTH; i++) begin : g_queue_check
     desc_t slot;
 
-    assign slot = desc_t'(u_accum.u_queue.slots_q[2'(read_ptr+2'(i))]);
+    assign slot = u_accum.queue_desc_q[2'(read_ptr+2'(i))];
 
     always_comb begin
       if (rst_ni && HELPERS && 32'(queue_level_q) > i) begin
         h_queue_discard : assert (slot.discard == queue_discard_q[i]);
+        h_queue_merged : assert (u_accum.queue_merged_q[2'(read_ptr+2'(i))] == queue_merged_q[i]);
         if (CHECK_DESC) h_queue_desc : assert (slot == queue_desc_q[i]);
+        if (i > 0) h_no_discard_pair : assert (!(queue_discard_q[i] && queue_discard_q[i-1]));
+        if (!queue_discard_q[i]) h_kept_unmerged : assert (queue_merged_q[i] == '0);
       end
     end
   end
@@ -461,6 +496,8 @@ module bsu_hist_accum_check
       cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
              queue_count_q[0] == 8'd1 && refilled_q);
       cover (entry_valid_i && entry_i.seal && 32'(queue_level_q) == DEPTH);
+      cover (word_valid && queue_discard_q[0] && queue_merged_q[0] == FRAME_COUNT_W'(3));
+      cover (merge && !queue_discard_q[0] && queue_level_q == LEVEL_W'(2));
       cover (word_valid && !queue_discard_q[0] && 32'(stream_bin_q) == 32'(watch_bin_i) &&
              queue_count_q[0] == 8'd1 && shared_q);
     end

@@ -25,6 +25,7 @@ module bsu_hist_echo_check
     input logic       line_end_i,
     input logic       frame_end_i,
     input logic [1:0] gap_i,
+    input logic [1:0] merged_i,
 
     input logic m_axis_tready_i
 );
@@ -52,6 +53,7 @@ module bsu_hist_echo_check
   out_beat_t    m_axis_tdata;
   out_user_t    m_axis_tuser;
   logic         publish;
+  logic [FRAME_COUNT_W-1:0] frames;
   frame_stats_t stats;
 
   always_comb begin
@@ -79,12 +81,14 @@ module bsu_hist_echo_check
       .item_ready_o   (item_ready),
       .item_i         (item),
       .group_desc_i   (group_desc),
+      .group_merged_i (FRAME_COUNT_W'(merged_i)),
       .group_evicted_i('0),
       .m_axis_tvalid_o(m_axis_tvalid),
       .m_axis_tready_i(m_axis_tready_i),
       .m_axis_tdata_o (m_axis_tdata),
       .m_axis_tuser_o (m_axis_tuser),
       .publish_o      (publish),
+      .frames_o       (frames),
       .stats_o        (stats)
   );
 
@@ -105,7 +109,7 @@ module bsu_hist_echo_check
   logic [ITEMS_W-1:0] items_q;
   logic [        2:0] flags_q;
   logic [WIDTH_W-1:0] tag_q;
-  logic [        5:0] group_q;
+  logic [        7:0] group_q;
 
   assign take = item_valid_i && item_ready;
   assign keep = take && !discard_i;
@@ -129,7 +133,7 @@ module bsu_hist_echo_check
   always_ff @(posedge clk_i) begin
     flags_q <= {group_last_i, pixel_end_i, echo_i};
     tag_q   <= tag_i;
-    group_q <= {discard_i, frame_start_i, line_end_i, frame_end_i, gap_i};
+    group_q <= {discard_i, frame_start_i, line_end_i, frame_end_i, gap_i, merged_i};
   end
 
   always_comb begin
@@ -146,8 +150,10 @@ module bsu_hist_echo_check
       assume ({group_last_i, pixel_end_i, echo_i} == flags_q && tag_i == tag_q);
     end
     if (rst_ni && (waiting_q || in_group_q)) begin
-      assume ({discard_i, frame_start_i, line_end_i, frame_end_i, gap_i} == group_q);
+      assume ({discard_i, frame_start_i, line_end_i, frame_end_i, gap_i, merged_i} == group_q);
     end
+    // Only a discard group, which ends its frame, carries merged frames
+    if (merged_i != '0) assume (discard_i && frame_end_i);
   end
 
   // Beat expected for the item taken now
@@ -492,9 +498,57 @@ module bsu_hist_echo_check
     end
   end
 
+  // Publication three cycles after a frame's last item, with the frames merged into it.
+  // A merged run publishes zero group counts.
+  logic [2:0] ended_q;
+  logic [2:0][FRAME_COUNT_W-1:0] frames_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= '0;
+    end else begin
+      ended_q <= {ended_q[1:0], take && group_last_i && frame_end_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    frames_q <= {frames_q[1:0], FRAME_COUNT_W'(merged_i) + FRAME_COUNT_W'(1)};
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_publish : assert (publish == ended_q[2]);
+      if (publish) a_frames : assert (frames == frames_q[2]);
+      if (publish && frames != FRAME_COUNT_W'(1)) begin
+        a_merged_empty :
+        assert (stats.groups == '0 && stats.pixels == '0 && stats.echoes == '0 &&
+                stats.evicted == '0 && stats.pileup == '0);
+      end
+    end
+    if (rst_ni && HELPERS) begin
+      h_frame_end : assert (u_echo.frame_end_q == ended_q[0] && u_echo.close_q == ended_q[1]);
+      if (ended_q[0]) begin
+        h_info_frames :
+        assert (u_echo.frame_info_q.frames == frames_q[0] &&
+                u_echo.frame_info_q.merged == (frames_q[0] != FRAME_COUNT_W'(1)));
+      end
+      if (ended_q[1]) begin
+        h_closing_frames :
+        assert (u_echo.closing_info_q.frames == frames_q[1] &&
+                u_echo.closing_info_q.merged == (frames_q[1] != FRAME_COUNT_W'(1)));
+      end
+      if (ended_q[2]) begin
+        h_published_frames :
+        assert (u_echo.published_q.frames == frames_q[2] &&
+                u_echo.published_q.merged == (frames_q[2] != FRAME_COUNT_W'(1)));
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (rst_ni) begin
+      cover (publish && frames == FRAME_COUNT_W'(3) && ended_q[1]);
       cover (out_transfer && m_axis_tuser.line_end && m_axis_tdata.valid);
       cover (out_transfer && m_axis_tuser.frame_start && 32'(in_flight_q) > GROUP_BEATS);
       cover (u_echo.busy_q == 2'b11 && !m_axis_tready_i && 32'(in_flight_q) > GROUP_BEATS + 4);

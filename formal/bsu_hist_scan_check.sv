@@ -14,6 +14,7 @@ module bsu_hist_scan_check
     input logic                            word_last_i,
     input logic  [GROUP-1:0][HCOUNT_W-1:0] word_i,
     input desc_t                           word_desc_i,
+    input logic  [       FRAME_COUNT_W-1:0] word_merged_i,
     input logic                            item_ready_i
 );
 
@@ -24,6 +25,7 @@ module bsu_hist_scan_check
   logic                item_valid;
   item_t               item;
   desc_t               group_desc;
+  logic  [FRAME_COUNT_W-1:0] group_merged;
   logic  [EVICT_W-1:0] group_evicted;
 
   bsu_hist_scan #(
@@ -39,10 +41,12 @@ module bsu_hist_scan_check
       .word_last_i    (word_last_i),
       .word_i         (word_i),
       .word_desc_i    (word_desc_i),
+      .word_merged_i  (word_merged_i),
       .item_valid_o   (item_valid),
       .item_ready_i   (item_ready_i),
       .item_o         (item),
       .group_desc_o   (group_desc),
+      .group_merged_o (group_merged),
       .group_evicted_o(group_evicted)
   );
 
@@ -74,6 +78,7 @@ module bsu_hist_scan_check
                               32'(stream_bin_q) == BINS - 1));
     end
     if (word_valid_i && word_first_i) assume (scan_ready);
+    if (word_valid_i && !word_desc_i.discard) assume (word_merged_i == '0);
   end
 
   // Group held by the scan, from its first word to its last item
@@ -81,6 +86,7 @@ module bsu_hist_scan_check
   logic  item_taken;
   logic  busy_q;
   desc_t desc_q;
+  logic [FRAME_COUNT_W-1:0] merged_q;
 
   assign taken_first = word_valid_i && word_first_i && scan_ready;
   assign item_taken  = item_valid && item_ready_i;
@@ -96,7 +102,10 @@ module bsu_hist_scan_check
   end
 
   always_ff @(posedge clk_i) begin
-    if (taken_first) desc_q <= word_desc_i;
+    if (taken_first) begin
+      desc_q   <= word_desc_i;
+      merged_q <= word_merged_i;
+    end
   end
 
   // Items of the group
@@ -124,7 +133,10 @@ module bsu_hist_scan_check
   always_comb begin
     if (rst_ni) begin
       a_ready_when_idle : assert (!scan_ready || !busy_q);
-      if (busy_q) a_desc_held : assert (group_desc == desc_q);
+      if (busy_q) begin
+        a_desc_held : assert (group_desc == desc_q);
+        a_merged_held : assert (group_merged == merged_q);
+      end
       if (item_valid) begin
         a_item_in_group : assert (busy_q);
         a_group_last :

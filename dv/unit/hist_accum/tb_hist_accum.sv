@@ -54,12 +54,14 @@ module tb_hist_accum;
     KIND_SATURATE
   } group_kind_e;
 
-  // Expected histogram of one group
+  // Expected histogram of one group, and for a discard group the cut frames merged into it
   class group_c;
     desc_t       desc;
     int unsigned counts[];
+    int unsigned merged;
 
     function new();
+      merged = 0;
       counts = new[BINS * GROUP];
       foreach (counts[i]) counts[i] = 0;
     endfunction
@@ -82,6 +84,7 @@ module tb_hist_accum;
   logic       word_last;
   word_t      word;
   desc_t      word_desc;
+  logic [FRAME_COUNT_W-1:0] word_merged;
 
   always #5 clk = ~clk;
 
@@ -110,7 +113,8 @@ module tb_hist_accum;
       .word_first_o (word_first),
       .word_last_o  (word_last),
       .word_o       (word),
-      .word_desc_o  (word_desc)
+      .word_desc_o  (word_desc),
+      .word_merged_o(word_merged)
   );
 
   int unsigned failures = 0;
@@ -120,11 +124,13 @@ module tb_hist_accum;
     $error("cycle %0d: %s", cycle, text);
   endfunction
 
-  // Entries not yet in the hit FIFO, the FIFO, and the groups in seal order
+  // Entries not yet in the hit FIFO, the FIFO, the groups in generation order, and the
+  // groups in the group queue after their seals, a run of discard groups merged into one
   queued_t     pending                     [    $];
   arrival_t    arrivals                    [    $];
   queued_t     fifo                        [    $];
   group_c      expected                    [    $];
+  group_c      sealed                      [    $];
   feed_mode_e  feed_mode = FEED_BURST;
   scan_mode_e  scan_mode = SCAN_FAST;
   logic        feed_on = 1'b0;
@@ -176,7 +182,8 @@ module tb_hist_accum;
   int unsigned same_word_after_discard = 0;
   int unsigned shared_entries = 0;
   int unsigned same_word_shared = 0;
-  int unsigned queue_waits = 0;
+  int unsigned merges = 0;
+  int unsigned longest_merge = 0;
   logic        popped_hit_valid;
   int unsigned popped_hit_bin;
   logic        discard_hit_valid;
@@ -188,6 +195,7 @@ module tb_hist_accum;
   function automatic void monitor_reset();
     sealed_count      = 0;
     completed_count   = 0;
+    sealed.delete();
     kept_sealed       = 0;
     kept_completed    = 0;
     discard_sealed    = 1'b0;
@@ -226,18 +234,17 @@ module tb_hist_accum;
     if (word_first) begin
       if (in_stream) fail($sformatf("first word at position %0d of a stream", stream_pos));
       if (!scan_idle) fail("stream started while the scan was not ready");
-      if (expected.size() == 0) begin
+      if (sealed.size() == 0) begin
         fail("stream without a sealed group");
         current = null;
       end else begin
-        current = expected.pop_front();
+        current = sealed.pop_front();
       end
       in_stream  = 1'b1;
       stream_pos = 0;
       scan_idle  = 1'b0;
       last_desc  = word_desc;
       desc_seen  = 1'b1;
-      if (current != null && sealed_count <= completed_count) fail("stream before its seal");
     end else if (!in_stream) begin
       fail("word outside a stream");
       return;
@@ -247,6 +254,10 @@ module tb_hist_accum;
       if (!(word_first && word_last)) fail("discard group not a single word");
       if (word !== '0) fail("discard word not empty");
       if (word_desc !== current.desc) fail("descriptor of a discard group differs");
+      if (word_merged !== FRAME_COUNT_W'(current.merged)) begin
+        fail($sformatf("discard group with %0d merged frames, want %0d", word_merged,
+                       current.merged));
+      end
       words_checked++;
       in_stream = 1'b0;
       completed_count++;
@@ -257,6 +268,7 @@ module tb_hist_accum;
       discard_groups++;
       return;
     end
+    if (word_merged !== '0) fail("kept group with merged frames");
     if (current != null) begin
       if (word_desc !== current.desc) begin
         fail($sformatf(
@@ -299,8 +311,29 @@ module tb_hist_accum;
     run_length = 0;
   endfunction
 
+  // A sealed group joins the group queue. A discard group takes the place of a discard group
+  // still waiting at the tail, including one whose word has not left before this cycle.
+  function automatic void seal_group(logic discard, int unsigned queued);
+    group_c group;
+    if (expected.size() == 0) begin
+      fail("seal without a generated group");
+      return;
+    end
+    group = expected.pop_front();
+    if (group.desc.discard !== discard) fail("seal of the wrong kind of group");
+    if (discard && sealed.size() > 0 && sealed[$].desc.discard) begin
+      merges++;
+      sealed[$].desc = group.desc;
+      sealed[$].merged++;
+      if (sealed[$].merged > longest_merge) longest_merge = sealed[$].merged;
+    end else begin
+      if (queued >= GROUP_QUEUE_DEPTH) fail("seal pushed into a full group queue");
+      sealed.push_back(group);
+    end
+  endfunction
+
   // Entry popped in this cycle, if any
-  function automatic void take_entry(logic pop);
+  function automatic void take_entry(logic pop, int unsigned queued);
     queued_t popped;
     for (int i = 2; i > 0; i--) begin
       hist_valid[i] = hist_valid[i-1];
@@ -336,6 +369,7 @@ module tb_hist_accum;
     // A discard seal comes before the hit of its entry
     if (popped.entry.seal && popped.desc.discard) begin
       end_train();
+      seal_group(1'b1, queued);
       sealed_count++;
       last_seal_cycle    = cycle;
       discard_sealed     = 1'b1;
@@ -372,6 +406,7 @@ module tb_hist_accum;
     end
     if (popped.entry.seal && !popped.desc.discard) begin
       end_train();
+      seal_group(1'b0, queued);
       sealed_count++;
       last_seal_cycle = cycle;
       kept_sealed++;
@@ -386,14 +421,13 @@ module tb_hist_accum;
       int unsigned outstanding;
       int unsigned queued;
       logic        waiting;
-      logic        may_wait;
 
       // First cycle after reset
       if (!release_seen && entry_valid && entry_pop) first_cycle_pops++;
       release_seen = 1'b1;
 
-      // Groups waiting for the scan as the cycle starts, discard groups included
-      queued = sealed_count - completed_count;
+      // Places of the group queue taken as the cycle starts, the streaming group included
+      queued = sealed.size() + int'(in_stream);
 
       // Words
       if (word_valid) begin
@@ -407,30 +441,22 @@ module tb_hist_accum;
       end
 
       // Pops, taken up again as soon as a stream has freed its bank. Only kept groups hold
-      // a bank, and the group after a discard group fills its bank from the next cycle.
+      // a bank, and the group after a discard group fills its bank from the next cycle. A
+      // seal never waits for the group queue, because discard groups merge.
       outstanding = kept_sealed - kept_completed;
       if (outstanding > 2) fail($sformatf("%0d banks sealed", outstanding));
-      may_wait = entry_valid && fifo.size() > 0 && fifo[0].entry.seal &&
-                 queued >= GROUP_QUEUE_DEPTH;
-      if (entry_valid && !entry_pop && fifo.size() > 0 && fifo[0].entry.seal &&
-          queued >= GROUP_QUEUE_DEPTH) begin
-        queue_waits++;
-      end
       if (entry_pop && !entry_valid) begin
         fail("pop without an entry");
-      end else if (entry_valid && outstanding < 2 && !entry_pop && !may_wait) begin
+      end else if (entry_valid && outstanding < 2 && !entry_pop) begin
         fail("entry not popped while a bank is free");
       end else if (entry_pop && outstanding >= 2) begin
         fail("entry popped while both banks are sealed");
-      end else if (entry_pop && fifo.size() > 0 && fifo[0].entry.seal &&
-                   queued >= GROUP_QUEUE_DEPTH) begin
-        fail("seal popped with every place of the group queue taken");
       end
       if (entry_valid && !entry_pop) blocked_cycles++;
-      take_entry(entry_pop && entry_valid);
+      take_entry(entry_pop && entry_valid, queued);
 
       // Stream start latency, from the seal, the last stream or the scan ready
-      waiting = sealed_count > completed_count + int'(in_stream);
+      waiting = sealed.size() > 0;
       if (scan_idle && !(word_valid && word_first) && waiting) begin
         automatic int unsigned since = last_seal_cycle;
         if (last_word_cycle > since) since = last_word_cycle;
@@ -451,7 +477,7 @@ module tb_hist_accum;
         end
       end
 
-      if (expected.size() > 0 && cycle - progress_cycle > STALL_LIMIT) begin
+      if ((expected.size() > 0 || sealed.size() > 0) && cycle - progress_cycle > STALL_LIMIT) begin
         $fatal(1, "no progress for %0d cycles", STALL_LIMIT);
       end
     end
@@ -790,10 +816,11 @@ module tb_hist_accum;
   // Wait for every group to be streamed
   task automatic drain(string label);
     int unsigned start = cycle;
-    while (pending.size() > 0 || fifo.size() > 0 || expected.size() > 0 || in_stream) begin
+    while (pending.size() > 0 || fifo.size() > 0 || expected.size() > 0 || sealed.size() > 0 ||
+           in_stream) begin
       tick();
       if (cycle - start > 200 * BINS + 100_000) begin
-        fail($sformatf("%s: %0d groups never streamed", label, expected.size()));
+        fail($sformatf("%s: %0d groups never streamed", label, expected.size() + sealed.size()));
         return;
       end
     end
@@ -846,7 +873,7 @@ module tb_hist_accum;
       drain($sformatf("cut and hand-over %0d", r));
     end
 
-    // Discard groups behind two sealed banks, until the group queue is full
+    // Discard groups behind two sealed banks, far more than the group queue has places
     scan_mode = SCAN_SLOW;
     feed_mode = FEED_BURST;
     push_group(KIND_SPARSE, 1'b0);
@@ -854,6 +881,17 @@ module tb_hist_accum;
     for (int unsigned g = 0; g < 5; g++) push_group(KIND_EMPTY, 1'b1);
     push_group(KIND_TRAINS, 1'b0);
     drain("discard groups queued");
+
+    // Runs of discard groups between kept groups while the scan stays busy, as it does while
+    // the output is held
+    for (int unsigned run = 0; run < 6; run++) begin
+      push_group(KIND_SPARSE, 1'b0);
+      for (int unsigned g = 0; g < 4 + 3 * run; g++) begin
+        push_group(g % 2 == 0 ? KIND_EMPTY : KIND_TRAINS, 1'b1);
+      end
+    end
+    push_group(KIND_TRAINS, 1'b0);
+    drain("discard runs, slow scan");
 
     // A frame cut at the reference pace, the next frame starting at once
     scene_time = 0;
@@ -894,6 +932,13 @@ module tb_hist_accum;
     pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 10, 1'b1);
     for (int unsigned run = 0; run < 8; run++) pace_cuts(3, 1 + run % 2, PACE_SHOTS);
     run_timed("three cuts after a group end");
+
+    // Runs of 4 to 16 and 80 frames of one or two beats cut right after a group end
+    scene_time = 0;
+    pace_beats(open_group(1'b0), PACE_SHOTS * GROUP, 10, 1'b1);
+    for (int unsigned cuts = 4; cuts <= 16; cuts++) pace_cuts(cuts, 1 + cuts % 2, PACE_SHOTS);
+    pace_cuts(80, 1, PACE_SHOTS);
+    run_timed("runs of cuts after a group end");
 
     // Resets in the middle of traffic, each followed by an entry in the first cycle
     // after the release
@@ -936,7 +981,8 @@ module tb_hist_accum;
     if (same_word_after_discard == 0) fail("no hit on a discarded word right after the cut");
     if (shared_entries == 0) fail("no hit in the entry of a discard seal");
     if (same_word_shared == 0) fail("no hit on a discarded word in the entry of its seal");
-    if (queue_waits == 0) fail("no seal waited for the group queue");
+    if (merges == 0) fail("no discard group merged into a waiting one");
+    if (longest_merge < 16) fail($sformatf("longest merged run only %0d frames", longest_merge));
     if (traffic_resets == 0) fail("no reset in traffic");
 
     $display("groups %0d, words %0d, hits %0d, trains %0d/%0d/%0d/%0d, hits after a seal %0d,",
@@ -944,6 +990,7 @@ module tb_hist_accum;
              trains[4], hit_after_seal);
     $display("blocked cycles %0d, discard groups %0d, resets in traffic %0d", blocked_cycles,
              discard_groups, traffic_resets);
+    $display("merges %0d, longest run %0d", merges, longest_merge);
     if (failures == 0 && groups_checked > 0) begin
       $display("TEST PASSED");
     end else begin
