@@ -1,6 +1,6 @@
 """Scene catalogue."""
 
-from . import cut, directed, framing, physical, randomized, rate, review
+from . import cut, cut_runs, directed, framing, physical, randomized, rate, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -35,6 +35,8 @@ SCENES = {
     "cut_chain": cut.build_cut_chain,
     "cut_chain_end_starts": cut.build_cut_chain_end_starts,
     "cut_run": cut.build_cut_run,
+    "cut_run_reference": cut_runs.build_cut_run_reference,
+    "cut_run_dense": cut_runs.build_cut_run_dense,
 }
 
 
