@@ -91,13 +91,27 @@ Every seal, kept or discard, also queues its descriptor in the group queue,
 which holds ``GROUP_QUEUE_DEPTH`` (4) groups. The queue sends the groups to
 the scan in seal order. A kept group streams its bank with its descriptor on
 every word, and a discard group is a single empty word with first and last
-set. Because at most two kept groups hold banks, at least two discard groups
-can always wait in the queue. A seal that finds the queue full waits at the
-head of the hit FIFO. While a head keeps the rate rule, every kept group has
-been read out of its bank by the next group end. The group sealed before a cut
-is then the only kept group in the queue, and three discard groups fit behind
-it, which is where the specification's limit of three cut frames between two
-group ends comes from.
+set.
+
+A discard group sends nothing, so a second one has no reason to wait for a
+place behind it. When a discard seal finds a discard group at the tail of the
+queue, it overwrites that entry's descriptor with its own and adds one to the
+entry's merged count, a 16-bit field beside the descriptor. The entry then
+stands for the whole run of cut frames and carries the newest frame's counts
+and cause. The one exception is the cycle in which that entry leaves as the
+only one in the queue, because the scan takes its descriptor in that cycle,
+and the new seal then takes a place of its own.
+
+Merging keeps the queue short. Two discard entries are never next to each
+other, and an entry can only pop while a bank is in fill, which leaves at most
+one kept group in the queue. Whenever an entry can pop, the queue therefore
+holds at most three entries (such as a discard group, a kept group and another
+discard group), and a seal never waits for a place. For example, when a frame ends its group at
+cycle 0 and frames of one beat start at cycles 1 to 20, each cut by the next,
+the first cut takes the place behind the streaming group and the other
+nineteen merge into it. The frame that starts at cycle 21 fills the other
+bank from its first beat. The proofs check that no entry waits while the fill
+bank is free.
 
 Scan
 ----
@@ -123,9 +137,11 @@ open at the end of the histogram closes, and then hands the lists over to the
 echo stage as a stream of items, one per echo or one per pixel without echoes.
 
 A discard group arrives as one word and skips the lanes. The scan sends a
-single empty item that ends the group, and the echo stage drops it after it has
-closed the frame's statistics. A discard group thus holds the scan for four
-cycles, so cut frames hardly delay the next frame's groups.
+single empty item that ends the group, with the group's merged count beside
+the descriptor, and the echo stage drops it after it has closed the frame's
+statistics. A discard group thus holds the scan for four cycles, however many
+cut frames were merged into it, so cut frames hardly delay the next frame's
+groups.
 
 Echo stage
 ----------
@@ -152,3 +168,12 @@ with its ``ARM`` bit, the published statistics of the last frame, the error
 counters and the interrupt status. The echo stage publishes a frame's
 statistics when it has taken the frame's last group, which for an aborted
 frame is its discard group.
+
+A discard group with merged frames publishes all of them in one cycle.
+``FRAME_COUNT`` advances by the merged count plus one, and the statistics,
+the aborted bit and the cause are those of the newest frame of the run. That
+frame was cut before it sealed a group, so its group, pixel, echo, eviction
+and pile-up counts are zero, and the echo stage publishes zeros for them. The
+counts it gathered before belong to the run's first frame, whose statistics
+are never shown. The error counters and the head-error interrupt are not
+affected, because the ingress counts every cut as it happens.
