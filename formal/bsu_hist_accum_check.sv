@@ -351,11 +351,8 @@ module bsu_hist_accum_check
       h_level : assert (32'(queue_level_q) <= DEPTH && queue_level_q == u_accum.queue_count_q);
       h_write_ptr : assert (u_accum.queue_write_q == 2'(read_ptr + 2'(queue_level_q)));
       h_open : assert (u_accum.queue_open_q == tail_discard);
-      // A kept group at the head that streams or sends its last word keeps the fourth place
-      // free, and so does a bank in fill.
-      if (queue_level_q != '0 && !queue_discard_q[0] && (streaming || word_valid)) begin
-        h_stream_room : assert (32'(queue_level_q) < DEPTH);
-      end
+      // A full queue starts with a discard group, and then both banks are held
+      if (32'(queue_level_q) == DEPTH) h_full_head : assert (queue_discard_q[0]);
       if (state[fill_bank] == BANK_FILL) h_fill_room : assert (32'(queue_level_q) < DEPTH);
       h_kept : assert (kept <= (LEVEL_W + 1)'(2));
       if (kept == '0) begin
