@@ -845,9 +845,15 @@ module bsu_hist_echo
     end
   end
 
+  // A merged discard group carries the newest cut frame, which sealed nothing, so it sits at
+  // the frame's first group whatever the run's first frame reached.
   `BSU_ASSERT(
       a_raster_order,
-      group_first |-> (group_desc_i.row == expected_row) && (group_desc_i.col_base == expected_col),
+      group_first && group_merged_i == '0 |-> (group_desc_i.row == expected_row) && (group_desc_i.col_base == expected_col),
+      clk_i, rst_ni)
+  `BSU_ASSERT(
+      a_merged_at_start,
+      group_first && group_merged_i != '0 |-> (group_desc_i.row == '0) && (group_desc_i.col_base == '0),
       clk_i, rst_ni)
 `endif
 
