@@ -59,10 +59,12 @@ module tb_hist_lane;
   logic                              word_last = 1'b0;
   logic  [  GROUP-1:0][HCOUNT_W-1:0] word = '0;
   desc_t                             word_desc = '0;
+  logic  [FRAME_COUNT_W-1:0]         word_merged = '0;
   logic                              item_valid;
   logic                              item_ready = 1'b0;
   item_t                             item;
   desc_t                             group_desc;
+  logic  [FRAME_COUNT_W-1:0]         group_merged;
   logic  [EVICT_W-1:0]               group_evicted;
 
   bsu_hist_scan #(
@@ -78,10 +80,12 @@ module tb_hist_lane;
       .word_last_i    (word_last),
       .word_i         (word),
       .word_desc_i    (word_desc),
+      .word_merged_i  (word_merged),
       .item_valid_o   (item_valid),
       .item_ready_i   (item_ready),
       .item_o         (item),
       .group_desc_o   (group_desc),
+      .group_merged_o (group_merged),
       .group_evicted_o(group_evicted)
   );
 
@@ -159,6 +163,7 @@ module tb_hist_lane;
   item_t expect_items  [$];
   desc_t expect_desc   [$];
   int    expect_evicted[$];
+  int    expect_merged [$];
   int    expect_start  [$];
 
   function automatic void note(corner_e corner);
@@ -327,6 +332,7 @@ module tb_hist_lane;
   task automatic send_group(int unsigned start_delay);
     item_t items   [$];
     int    evicted;
+    int    merged;
     desc_t desc;
 
     desc            = '0;
@@ -340,7 +346,9 @@ module tb_hist_lane;
     desc.stats.hits = STAT_W'(group_index);
     group_index++;
 
-    // A discard group skips the lanes and leaves as a single empty item
+    // A discard group skips the lanes and leaves as a single empty item, with the count of
+    // cut frames merged into it
+    merged  = discard ? random_range(0, 3) * random_range(0, 20000) : 0;
     evicted = 0;
     if (discard) begin
       item_t empty = '0;
@@ -354,6 +362,7 @@ module tb_hist_lane;
       expect_items.push_back(items[i]);
       expect_desc.push_back(desc);
       expect_evicted.push_back(evicted);
+      expect_merged.push_back(merged);
     end
 
     do @(negedge clk); while (!scan_ready);
@@ -365,6 +374,7 @@ module tb_hist_lane;
       word_first = (b == 0);
       word_last  = discard || (b == BINS - 1);
       word_desc  = desc;
+      word_merged = FRAME_COUNT_W'(merged);
       for (int l = 0; l < GROUP; l++) word[l] = HCOUNT_W'(hist[l][b]);
       @(negedge clk);
       if (scan_ready) fail("scan ready during its stream");
@@ -417,6 +427,7 @@ module tb_hist_lane;
         automatic item_t want = expect_items.pop_front();
         automatic desc_t want_desc = expect_desc.pop_front();
         automatic int want_evicted = expect_evicted.pop_front();
+        automatic int want_merged = expect_merged.pop_front();
         automatic logic same;
         same = (item.valid == want.valid) && (item.pixel_end == want.pixel_end)
                && (item.group_last == want.group_last);
@@ -435,6 +446,10 @@ module tb_hist_lane;
                ));
         end
         if (group_desc != want_desc) fail($sformatf("cycle %0d: group descriptor", cycle));
+        if (int'(group_merged) != want_merged) begin
+          fail($sformatf("cycle %0d: merged frames %0d, expected %0d", cycle, group_merged,
+                         want_merged));
+        end
         if (int'(group_evicted) != want_evicted) begin
           fail($sformatf(
                "cycle %0d: evictions %0d, expected %0d", cycle, group_evicted, want_evicted));
