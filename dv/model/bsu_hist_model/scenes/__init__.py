@@ -1,7 +1,7 @@
 """Scene catalogue."""
 
-from . import (cut, cut_lengths, cut_runs, directed, framing, physical, randomized,
-               rate, review)
+from . import (cut, cut_lengths, cut_runs, directed, framing, physical,
+               randomized, rate, review)
 
 SCENES = {
     "random": randomized.build_random,
