@@ -499,17 +499,15 @@ the hit FIFO. At the reference head with ``PIXEL_GAP = 58``, ``W = 8`` and
      - 1856
 
 Only accepted group ends count, so the open group of an aborted frame does
-not. Its discard group gives its bank back at the seal and passes the scan in
-about four cycles. Up to three frames can be cut between two group ends, each
-at any point, and the frame that follows keeps up as long as its group ends
-keep the rule, counted from the last group end before the cuts. A fourth cut
-frame is not covered, because its discard group can wait until the scan has
-read the group before the cuts, and the hits behind it wait in the hit FIFO.
-For example, at ``GROUP = 16`` and ``BINS = 512`` with ``PIXEL_GAP = 58`` the
-rule's bound is 928 cycles. A frame ends its last group at cycle 0, and frames
-of one beat start at cycles 1, 2 and 3, each cut by the next frame start. The
-frame that starts at cycle 4 cuts the third and comes out whole if its first
-group end comes at cycle 928 or later.
+not. Its discard group gives its bank back at the seal, and discard groups
+sealed one after another wait in the group queue as one. Any number of frames
+can therefore be cut between two group ends, each at any point, and the frame
+that follows keeps up as long as its group ends keep the rule, counted from the
+last group end before the cuts. For example, at ``GROUP = 16`` and
+``BINS = 512`` with ``PIXEL_GAP = 58`` the rule's bound is 928 cycles. A frame
+ends its last group at cycle 0, and frames of one beat start at cycles 1 to 6,
+each cut by the next frame start. The frame that starts at cycle 7 cuts the
+sixth and comes out whole if its first group end comes at cycle 928 or later.
 
 A head that breaks the rule for long enough fills its hit FIFO, which is a
 counted overflow.
@@ -747,6 +745,17 @@ discard group for an aborted frame, and the group's beats may still wait in
 the output FIFO. The frame-done status bit is then set and ``FRAME_COUNT``
 increments. Aborted frames publish too, with ``FRAME_COUNT`` bit 16 set and
 their cause.
+
+Frames cut one after another can publish together. A frame that is cut while
+the discard group of the frame cut before it still waits for the scan joins
+that group, and so does every further cut frame, so the whole run is
+published in one cycle. ``FRAME_COUNT`` then advances by the number of frames
+in the run, the statistics, the aborted bit and the cause are those of the
+run's last frame, and the frame-done bit is set once. The earlier frames of
+the run are never shown, while the error counters count each cut when it
+happens. For example, six one-beat frames cut right behind a group end, while
+the scan still reads that group, publish as one step of 6 in ``FRAME_COUNT``
+just after the frame of that group.
 
 ``irq_o`` is the OR over bits of ``IRQ_STATUS & IRQ_ENABLE``.
 
