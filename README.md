@@ -141,8 +141,8 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.409 ns by the layout estimate (8.007 ns reached); +1.708 ns with ideal clocks and no repair | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 126,242 cells (22,341 registers), 3.90 mm2 | `make synth` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.445 ns by the layout estimate (7.97 ns reached); +1.271 ns with ideal clocks and no repair | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 137,543 cells (24,899 registers), 4.10 mm2 | `make synth` |
 | reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.949 / +4.994 ns | `make pnr` |
 | same: hold slack slow / fast | at least 0 | +0.319 / +0.130 ns | `make pnr` |
 | same: cells, area, utilization, wire length | none set | 152,543 cells after routing (122,147 synthesized), 2.22 mm2 of cells plus 0.81 mm2 of macros in a 6.16 mm2 core, 41.5 % outside the macros, 6.46 m | `make pnr` |
