@@ -77,7 +77,8 @@ The specification is `doc/interface.rst`, the design is explained in
 - Two histogram banks per head in two-port SRAM, one hit per cycle with
   forwarding, each word with a live bit in flops, so a bank is cleared in one
   cycle after its scan, or at the seal of a discard group, whose bank the next
-  group fills at once.
+  group fills at once; discard groups sealed in a row wait and publish as one,
+  so any number of frames can be cut between two group ends.
 - Coates pile-up correction from a generated 256-entry log table, telescoped
   window sums, ambient from a blind zone, threshold with raw-count and
   survival guards, runs with width and pile-up flag, and an echo list of at
@@ -291,11 +292,11 @@ For the histogram engine:
 - The model cannot tell exactly which beat overflows the hit FIFO, so the
   overflow scenes compare the output as an in-order prefix and check the
   counters, and no RTL scene refuses a frame start for lack of room.
-- Up to three frames cut between two group ends are covered by the rate rule.
-  Scene `cut_run` also sends runs of four and five, after which the next frame
-  overflows the hit FIFO at its exact interval, and stays listed. The model
-  sets no such limit, and its room rule for a frame start is stricter than the
-  specification's, a difference that no regression scene shows.
+- The engine's model asks a frame start for more room than the specification
+  does, and under back-pressure it bounds the FIFOs' room from its own
+  estimates, so it refuses scenes with three or more cuts close together
+  while the output is held low. No scene covers such a run, and no regression
+  scene shows a difference in the room rule.
 - Mutants M46, M57 and M64 survive their tests. By reading all three are
   equivalent at the ports, but none has a proof or a test yet.
 - Raster order per head is checked by an assertion in every simulation; the
