@@ -265,13 +265,20 @@ weakness, one line each with its reason. The main ones:
   listed because they expect no overflow. The rule counts line-store slots
   only, so a frame at its exact edge keeps little margin when the engine
   back-pressures the window former.
-- A burst of 8 pixels with more echoes than the head's average overflows the
-  pixel FIFO once its centers need more than about 21 pixel intervals of the
-  row that releases them (`8 x n x PHASES > 21 x P` at one head, less with
-  more heads), whatever the steady load, because the head holds only its pixel
-  FIFO and step queue meanwhile. The specification states this limit, and the
-  38 `burst_echoes_*` scenes beyond it stay listed because they expect no
-  overflow. Absorbing any such burst would take deeper per-head buffering.
+- A burst of 8 pixels with more echoes than the pixels around it overflows the
+  pixel FIFO once its centers need more engine cycles than the head can hold
+  while the row that releases them arrives: 22.6 of that row's pixel
+  intervals at one head (`8 x n x PHASES <= 22.6 x P`), and at two to four
+  heads between 7.2 and 12, lower at higher steady loads and when the burst
+  repeats in the rows below. The specification states these limits in a table,
+  and the `burst_echoes_*` scenes beyond them stay listed because they expect
+  no overflow. Absorbing any such burst would take deeper per-head buffering.
+- Flushed centers count where they are released, about one per cycle behind a
+  much narrower frame, so echoes clustered in the last R rows of a wide frame
+  can exceed the burst limit there. Scene `flush_echoes_cluster` overflows and
+  stays listed. In probes outside the regression, flushed echoes placed at
+  random overflowed at one head from 80 % of the engine budget on average,
+  because random clusters exceed the stretch averages of the rate rule.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
