@@ -507,18 +507,21 @@ DPI.
      - in the suite
    * - runs of 4 to 96 frames cut between two group ends: one-beat cuts at
        the reference pace (6 in the cycles right after a group end, 4, 5,
-       8, 16 and 64), cuts of every kind at a beat every cycle in several
-       gaps of one frame sequence and in one run of 96, the same runs on
+       8, 16 and 64, and every length from 4 to 16 and 80 in one scene),
+       cuts of every kind at a beat every cycle in several gaps of one frame
+       sequence and in one run of 96, every length from 4 to 16 and 80 with
+       a hit in every cycle, the same runs on
        two heads in the same cycles, and six cuts with the output held low
        across the first, each twice the latency bound after the one before
        because the model cannot be certain of the room for closer cuts
        under back-pressure
-     - every cut counted in ``ERR_TRUNCATED`` and published as an aborted
-       frame of cause 3, the frames before and after each run whole and
-       bit for bit (``cut_runs_filed``, ``cut_runs_4`` to ``cut_runs_64``,
-       ``cut_runs_gaps``, ``cut_runs_long``, ``cut_runs_two_heads``,
-       ``cut_runs_stall``)
-     - in the suite, failing runs listed in the known issues
+     - every cut counted in ``ERR_TRUNCATED`` and in ``FRAME_COUNT`` as an
+       aborted frame of cause 3, the frames before and after each run whole
+       and bit for bit (``cut_runs_filed``, ``cut_runs_4`` to
+       ``cut_runs_64``, ``cut_runs_gaps``, ``cut_runs_long``,
+       ``cut_runs_two_heads``, ``cut_runs_stall``, ``cut_run_reference``,
+       ``cut_run_dense``)
+     - in the suite
    * - few and many shots in strong ambient light, a reflector swept past
        saturation
      - count guards, width and pile-up range
