@@ -171,7 +171,7 @@ Top-level scenes
      - where a burst with more echoes than the average overflows the pixel
        FIFO, bracketed per head count, load and burst rows
        (``burst_echoes_*``)
-     - in the suite, 64 of 156 fail as listed known issues
+     - in the suite, 50 of 156 fail as listed known issues
    * - a 16-column frame one cycle after a 512-column frame whose last R
        rows carry echoes, its first R rows at the second bound of the rate
        rule for narrower frames, at 1.1 times it, or slow enough that one
@@ -182,7 +182,7 @@ Top-level scenes
        R = 1; and 200 or 257 columns after 512 at the first bound
      - the flush sweeps keep up while the flushed centers load the engine,
        and both frames complete without a head error (``flush_echoes*``)
-     - in the suite, 8 of 15 fail in both simulators as listed known issues
+     - in the suite, 1 of 15 fails in both simulators as a listed known issue
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
