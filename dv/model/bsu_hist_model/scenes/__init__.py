@@ -1,7 +1,6 @@
 """Scene catalogue."""
 
-from . import (cut, cut_lengths, cut_runs, directed, framing, physical,
-               randomized, rate, review)
+from . import cut, cut_runs, directed, framing, physical, randomized, rate, review
 
 SCENES = {
     "random": randomized.build_random,
@@ -43,8 +42,8 @@ SCENES = {
     "cut_runs_long": cut_runs.build_cut_runs_long,
     "cut_runs_two_heads": cut_runs.build_cut_runs_two_heads,
     "cut_runs_stall": cut_runs.build_cut_runs_stall,
-    "cut_run_reference": cut_lengths.build_cut_run_reference,
-    "cut_run_dense": cut_lengths.build_cut_run_dense,
+    "cut_run_reference": cut_runs.build_cut_run_reference,
+    "cut_run_dense": cut_runs.build_cut_run_dense,
 }
 
 

@@ -1,7 +1,7 @@
 """Runs of frames cut one after another between two group ends."""
 
 from ..config import Config
-from ..fifo import LATENCY_MARGIN, latency_bound
+from ..fifo import LATENCY_MARGIN, group_interval, latency_bound
 from ..ingress import FRAME_START
 from ..scene import SceneError
 from .builder import SceneBuilder
@@ -47,6 +47,10 @@ LIGHT_LANES = 8
 
 # Cuts of cut_runs_stall
 STALL_RUN = ("hit", "marker", "beats", "hit", "marker", "beats")
+
+# Runs of cut_run_reference and cut_run_dense, every length from four to
+# sixteen and one far past the hit FIFO's depth
+LENGTH_RUNS = tuple(range(4, 17)) + (80,)
 
 
 def mixed_run(count):
@@ -234,4 +238,34 @@ def build_cut_runs_stall(build, seed):
             builder.idle(0, 2 * hold)
         head.cut(kind)
     head.light()
+    return head.scene()
+
+
+def build_cut_run_reference(build, seed):
+    """Runs of one-beat cut frames of every length, each right after a whole
+    frame's group end at the reference pace and followed at once by the next
+    whole frame."""
+    builder = SceneBuilder("cut_run_reference", build, seed)
+    head = RunHead(builder, 0, reference_config(build))
+    head.reference()
+    for cuts in (FILED_CUTS,) + LENGTH_RUNS:
+        head.run(alternate(cuts))
+        head.reference()
+    return head.scene()
+
+
+def build_cut_run_dense(build, seed):
+    """Runs of cut frames of every length with a hit in every cycle, of none,
+    one or two shots each, after a group end. The frame after each run has
+    its first group end exactly the rule's interval after that group end."""
+    builder = SceneBuilder("cut_run_dense", build, seed)
+    config = dense_config(build)
+    head = RunHead(builder, 0, config)
+    interval = group_interval(build, config)
+    head.exact(builder.streams[0].next_cycle + interval - 1)
+    for cuts in LENGTH_RUNS:
+        start = head.last_end()
+        for number in range(cuts):
+            head.cut_first(0 if cuts > 16 else number % 3)
+        head.exact(start + interval)
     return head.scene()
