@@ -376,7 +376,7 @@ The histogram engine's plan was reviewed before its design work by a reviewer
 who had no part in it and got the requirements, the suppressor's plan and the
 engine's plan. Every finding below was checked against the plan and the plan
 was changed before the specification was written.
-Rows HR-6 and HR-7 are directed cases at the ports that keep the rate rule,
+Rows HR-6 to HR-8 are directed cases at the ports that keep the rate rule,
 each confirmed in simulation before its fix.
 
 .. list-table::
@@ -471,9 +471,24 @@ each confirmed in simulation before its fix.
      - frame lost
      - The seal and the cutting frame start's hit share one entry, a beat
        needs one free place of each FIFO beyond its own and its abort's, and
-       a discard group passes the scan as one item in four cycles. The
-       specification covers up to three cut frames between two group ends.
+       a discard group passes the scan as one item in four cycles.
      - Scenes ``cut_end_starts``, ``cut_chain`` and ``cut_chain_end_starts``
-       at three builds, ``cut_run`` (its runs of four cuts lie outside the
-       limit and stay listed), the accumulator's unit test (128 cuts back to
-       back) and formal ``hist_accum`` and ``hist_scan``.
+       at three builds, the accumulator's unit test (128 cuts back to back)
+       and formal ``hist_accum`` and ``hist_scan``.
+   * - HR-8
+     - At the reference pace, six one-beat frames cut right after a group
+       end. Every discard group took one of the four places of the group
+       queue until the scan, still busy with the group before the cuts for
+       about ``BINS`` cycles, reached it. The fourth discard seal waited for a
+       place, the next frame's hits filled the hit FIFO behind it, and that
+       frame was lost.
+     - frame lost
+     - A discard seal that finds a discard group waiting at the tail of the
+       group queue merges into it, so a run of cut frames takes one place
+       and publishes in one step, ``FRAME_COUNT`` advancing by its length.
+       The specification covers any number of cut frames between two group
+       ends.
+     - Scenes ``cut_run``, ``cut_runs_*``, ``cut_run_reference`` and
+       ``cut_run_dense`` at three builds, the accumulator's unit test (runs
+       of 4 to 16 and 80 cuts, also behind a slow scan) and formal
+       ``hist_accum``, ``hist_scan`` and ``hist_echo``.
