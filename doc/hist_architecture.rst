@@ -106,8 +106,9 @@ Merging keeps the queue short. Two discard entries are never next to each
 other, and an entry can only pop while a bank is in fill, which leaves at most
 one kept group in the queue. Whenever an entry can pop, the queue therefore
 holds at most three entries (such as a discard group, a kept group and another
-discard group), and a seal never waits for a place. For example, when a frame ends its group at
-cycle 0 and frames of one beat start at cycles 1 to 20, each cut by the next,
+discard group), and a seal never waits for a place. For example, when a frame
+ends its group at cycle 0 and frames of one beat start at cycles 1 to 20, each
+cut by the next,
 the first cut takes the place behind the streaming group and the other
 nineteen merge into it. The frame that starts at cycle 21 fills the other
 bank from its first beat. The proofs check that no entry waits while the fill
@@ -174,6 +175,6 @@ A discard group with merged frames publishes all of them in one cycle.
 the aborted bit and the cause are those of the newest frame of the run. That
 frame was cut before it sealed a group, so its group, pixel, echo, eviction
 and pile-up counts are zero, and the echo stage publishes zeros for them. The
-counts it gathered before belong to the run's first frame, whose statistics
-are never shown. The error counters and the head-error interrupt are not
+counts that the echo stage gathered for the run's first frame, from groups it
+sealed before it was cut, are never shown. The error counters and the head-error interrupt are not
 affected, because the ingress counts every cut as it happens.
