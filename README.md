@@ -133,7 +133,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 554 of 668 runs pass (334 scene runs x 2 simulators); the 114 failing runs are the 57 listed known issues: 18 scenes that break the rate rule for narrower frames, 38 `burst_echoes_*` scenes beyond the burst limit and the slow-head latency case | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 690 of 830 runs pass (415 scene runs x 2 simulators); the 140 failing runs are the 70 listed known issues: 18 scenes that break the rate rule for narrower frames, 50 `burst_echoes_*` scenes beyond the burst limit, `flush_echoes_cluster` beyond the burst limit of flushed centers and the slow-head latency case | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -149,14 +149,14 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: cells, area, utilization, wire length | none set | 152,543 cells after routing (122,147 synthesized), 2.22 mm2 of cells plus 0.81 mm2 of macros in a 6.16 mm2 core, 41.5 % outside the macros, 6.46 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
-| line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,131 of 3,137) and 99.8 % of branches (1,342 of 1,345) over both blocks; the suppressor's files 99.95 % of lines (2,032 of 2,033) and 99.8 % of branches (864 of 866), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.4 % of branches (`bsu_window_flush.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,195 of 3,201) and 99.7 % of branches (1,377 of 1,381) over both blocks; the suppressor's files 99.95 % of lines (2,062 of 2,063) and 99.7 % of branches (882 of 885), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.1 % of branches (`bsu_window_regs.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
-which merged the 357 passing Verilator runs at the top level (277 of the
-suppressor, 80 of the engine) and 24 unit runs:
+which merged the 463 passing Verilator runs at the top level (345 of the
+suppressor, 118 of the engine) and 24 unit runs:
 
 | File | Lines | Branches |
 |---|---|---|
@@ -174,11 +174,11 @@ suppressor, 80 of the engine) and 24 unit runs:
 | `bsu_regfile.sv` | 100 % (59) | 100 % (19) |
 | `bsu_ingress.sv` | 100 % (87) | 100 % (41) |
 | `bsu_classifier.sv` | 100 % (67) | 100 % (34) |
-| `bsu_window_regs.sv` | 100 % (75) | 100 % (34) |
+| `bsu_window_regs.sv` | 100 % (105) | 98.1 % (52 of 53) |
 | `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
 | `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
 | `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
-| total | 99.95 % (2,032 of 2,033) | 99.8 % (864 of 866) |
+| total | 99.95 % (2,062 of 2,063) | 99.7 % (882 of 885) |
 
 Proofs of `make formal`, with their reach (details and sizes in
 `formal/README.rst`):
@@ -209,7 +209,7 @@ so they are reported as measured.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 160 of 166 runs pass (83 scene runs at ten builds x 2 simulators), the cut scenes included; the 6 failing runs are `cut_run` at three builds, whose runs of four and five cut frames break the specification's limit of three between two group ends, listed as known issues | `make test` |
+| top-level scenes matching the model bit for bit (output beats, statistics, error counters), both simulators | every scene | 236 of 236 runs pass (118 scene runs at ten builds x 2 simulators), the cut scenes included | `make test` |
 | unit testbenches of the accumulator and the lane, both simulators | every run | 16 of 16 pass (5 and 3 builds) | `make test` |
 | register-header test through DPI, both simulators | every run | 6 of 6 pass (3 builds) | `make test` |
 | latency after a group end, idle engine (specification: `BINS + W + GROUP x max(PIXEL_GAP, ECHO_LIMIT) + 64`) | within the bound | 561 of 628 cycles (`hand_worked`), 560 of 628 (`empty_pixels`), 1,415 of 1,508 at `PIXEL_GAP` 58 (`pixel_gap`) | `make test` |
@@ -218,11 +218,11 @@ so they are reported as measured.
 | true surface echoes reported within one bin of their range | none set | 53.3 % of 2,230 (reference model on physical scenes) | `make quality-hist` |
 | false echoes per pixel | none set | 0.038 over 3,072 pixels (reference model) | `make quality-hist` |
 | second echoes recovered behind a piled-up first, with / without the correction | none set | 54.8 % / 0.7 % of 1,024 (reference model; the uncorrected variant exists in the model only) | `make quality-hist` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.612 ns with ideal clocks and no repair; +0.040 ns by the layout estimate | `make synth-hist` |
-| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 215,317 cells (44,879 registers, 2,048 of them live bits of the banks), 6.16 mm2 | `make synth-hist` |
-| line and branch coverage of every engine file | at least 90 % each | 99.5 % of lines (1,099 of 1,104) and 99.8 % of branches (478 of 479) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.678 ns with ideal clocks and no repair; +0.039 ns by the layout estimate | `make synth-hist` |
+| cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 216,987 cells (45,225 registers, 2,048 of them live bits of the banks), 6.19 mm2 | `make synth-hist` |
+| line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,133 of 1,138) and 99.8 % of branches (495 of 496) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
 | mutants of the engine's draw killed by their tests | at most two waived | 25 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 3 survivors listed as known issues (M46, M57, M64), none of them proved equivalent yet; 1 row retired when its line left the RTL and replaced by a new draw | `make mutants` |
-| formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks and pixel gap | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
+| formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, the merge of discard groups with no seal waiting for the group queue, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks, pixel gap and the publication of a merged run | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
 for bit on every regression scene. The engine has not been laid out yet, and
