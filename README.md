@@ -221,7 +221,7 @@ so they are reported as measured.
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.678 ns with ideal clocks and no repair; +0.039 ns by the layout estimate | `make synth-hist` |
 | cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 216,987 cells (45,225 registers, 2,048 of them live bits of the banks), 6.19 mm2 | `make synth-hist` |
 | line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,133 of 1,138) and 99.8 % of branches (495 of 496) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
-| mutants of the engine's draw killed by their tests | at most two waived | 25 of 30 killed (M40 by the raster-order check added after the draw), 2 waived with reasons (M49, M62), 3 survivors listed as known issues (M46, M57, M64), none of them proved equivalent yet; 1 row retired when its line left the RTL and replaced by a new draw | `make mutants` |
+| mutants of the engine's draw killed by their tests | at most two waived | 30 of 35 killed (M40 by the raster-order check added after the draw, M65 to M69 added for the merge of discard groups and the publication of a merged run), 2 waived with reasons (M49, M62), 3 survivors listed as known issues (M46, M57, M64), none of them proved equivalent yet; 1 row retired when its line left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, the merge of discard groups with no seal waiting for the group queue, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks, pixel gap and the publication of a merged run | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
@@ -240,9 +240,9 @@ states: the rate rule for narrower frames or the burst limit of the head
 timing model.
 
 For this landing, `make -k ci` ran on a clean clone of its code with an empty
-home folder in 36 minutes on this eight-core machine, with both blocks in every
+home folder in 62 minutes on this eight-core machine, with both blocks in every
 target, and passed: lint, test, elab, coverage, formal (61 tasks) and mutants
-(60 active rows). Only documents changed after that run.
+(65 active rows). Only documents changed after that run.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
