@@ -19,6 +19,9 @@ module tb_former;
   localparam int unsigned STEADY_GAP = 4 * NUM_HEADS + 2;
   // Sweep columns that may run before the next frame's first pixel is written
   localparam int unsigned HEAD_START = 2;
+  // Runs of one-echo centers in the flushed rows of frame 14 at one head
+  localparam int BURST_START = 16;
+  localparam int BURST_EVERY = 48;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
 
@@ -153,6 +156,7 @@ module tb_former;
     int          hold_index;
     int          limit_first;
     int          limit_last;
+    int          limit_row_r;
     int          limit_stalls;
     int          limit_fill;
     bit          rule_entry      [     $];
@@ -312,12 +316,23 @@ module tb_former;
             end
             // With one head, frame 14 comes every two cycles and a center with
             // work holds the job ports for two cycles at R = 2, so the engine
-            // budget leaves it echoes in one column of four. Its last R rows
-            // get none at R = 2, where each pixel of frame 15 flushes 32 of
-            // its columns.
-            if (NUM_HEADS == 1 && pace_mode[f] == 4 &&
-                (c % 4 != 0 || (R > 1 && r >= rows - int'(R)))) begin
-              cw = '0;
+            // budget leaves it echoes in one column of four. At R = 2 each
+            // pixel of frame 15 flushes up to 32 columns of its last R rows,
+            // which get runs of eight one-echo centers 48 pixels apart in
+            // raster order. Such a run is at the edge of the burst limit and
+            // fills the job queue while the sweeps need nearly every slot.
+            if (NUM_HEADS == 1 && pace_mode[f] == 4) begin
+              if (R > 1 && r >= rows - int'(R)) begin
+                int flushed = (r - (rows - int'(R))) * cols + c;
+                if (!(flushed >= BURST_START && (flushed - BURST_START) % BURST_EVERY < 8)) begin
+                  cw = '0;
+                end else begin
+                  for (int e = 1; e < ECHOES; e++) cw[e] = '0;
+                  cw[0].echo.valid = 1'b1;
+                end
+              end else if (c % 4 != 0) begin
+                cw = '0;
+              end
             end
             sums[r][c]   = sum;
             echoes[r][c] = cw;
@@ -367,6 +382,7 @@ module tb_former;
               gap = 2 * NUM_HEADS;
             end
             if (i == 0) limit_first = entries.size();
+            if (i == R * cols) limit_row_r = entries.size();
             limit_last = entries.size();
           end else if (pace_mode[f] != 0 && r == rows - 1) begin
             gap = (pace_mode[f] == 3) ? STEADY_GAP : 40;
@@ -582,15 +598,35 @@ module tb_former;
     logic done_parity[$];
     logic done_work[$];
 
-    // The scorer takes every job while frame 14 flushes, because the rate
-    // rule counts line-store slots only.
+    // The scorer takes every job while frame 14 flushes and in frames 16 to 23.
+    // With one head it works as the engine does while frame 15's first R rows
+    // arrive, a cycle per echo for a final and two for early work, so the job
+    // queue meets the backlog of the runs in frame 14's last rows.
     logic scorer_fast;
+    logic engine_timed;
+    int final_need;
+    int early_need;
+    int engine_need;
+    int engine_spent;
     assign scorer_fast = ((next_entry >= limit_first) && (next_entry <= limit_last)) ||
                          (next_entry < entries.size() && rule_entry[next_entry]);
+    assign engine_timed = (NUM_HEADS == 1) && (next_entry >= limit_first) &&
+                          (next_entry < limit_row_r);
+    assign final_need = echo_count(final_echoes);
+    assign early_need = ((R > 1) ? 2 : 1) * echo_count(early_echoes);
+    assign engine_need = final_valid ? final_need : early_need;
 
     always @(negedge clk) begin
-      final_ready <= final_valid && (scorer_fast || rand_int(4) != 0);
-      early_ready <= early_valid && !final_valid && (scorer_fast || rand_int(3) != 0);
+      if (engine_timed) begin
+        final_ready <= final_valid && (engine_spent + 1 >= engine_need);
+        early_ready <= early_valid && !final_valid && (engine_spent + 1 >= engine_need);
+        engine_spent <= ((final_valid || early_valid) && engine_spent + 1 < engine_need) ?
+            engine_spent + 1 : 0;
+      end else begin
+        final_ready  <= final_valid && (scorer_fast || rand_int(4) != 0);
+        early_ready  <= early_valid && !final_valid && (scorer_fast || rand_int(3) != 0);
+        engine_spent <= 0;
+      end
       eof_ready <= eof_valid && !final_valid && !early_valid && (scorer_fast || rand_int(
           3
       ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index);
@@ -905,6 +941,7 @@ module tb_former;
       hold_index = 0;
       limit_first = -1;
       limit_last = -1;
+      limit_row_r = -1;
       limit_stalls = 0;
       rule_now = 1'b0;
       rule_stalls = 0;
