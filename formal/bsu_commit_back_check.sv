@@ -42,7 +42,7 @@ module bsu_commit_back_check
   localparam int unsigned R = KERNEL_RADIUS;
   localparam int unsigned STEP_DEPTH = 4;
   localparam int unsigned PARK_DEPTH = 8;
-  localparam int unsigned JOB_DEPTH = 2;
+  localparam int unsigned JOB_DEPTH = 7;
   localparam int unsigned PARK_IDX_W = $clog2(PARK_DEPTH);
   localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   // Tokens taken and not yet done. The scheduler's output register, the
