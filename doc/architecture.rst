@@ -89,16 +89,25 @@ the window itself, one final and one early job of one position, in window order.
 We need the queue because a position's jobs take one cycle per echo for the
 final and two for the early work. Had they held the window that long, the flush
 sweeps behind them would lose their slots, which the rate rule for narrower
-frames does not budget for. Two entries are the fewest that let the window pass
-a lone center, whose early work comes at one position and its final at the
-next. For example, a flushed row with a one-echo center every third column
-keeps the window at one column per cycle while the engine works three cycles in
-three. A lone head gets four entries, because its sweeps take a slot in every
-cycle and a narrow frame at the rule's edge leaves only one spare slot per
-pixel, so the queue has to hold the engine's backlog when centers of one and
-three echoes come close together. An entry holds the lanes, center words, row,
-column and parity of both jobs and their two valid bits, 887 flops at ECHOES 3
-and R 2.
+frames does not budget for. For example, a flushed row with a one-echo center
+every third column keeps the window at one column per cycle while the engine
+works three cycles in three.
+
+The queue has eight entries with one head and seven with more. Its depth is set
+by a narrow frame whose first R rows come at the second bound of that rule. The
+sweeps then take nearly every line-store slot and release a flushed center
+about once a cycle, and the burst limit lets eight one-echo centers in a row
+(nine positions, 24 engine cycles) come on top of a steady load at the engine
+budget. The queue counts positions, not cycles, and a lone one-echo center
+spreads its three cycles over two positions, so the backlog of such a burst
+drains slowly. Seven entries at one head and six at two or three heads were the
+fewest that kept up in simulation with such bursts, with and without a steady
+load up to the budget, and one more entry is kept as margin. A deeper step
+queue would not do the same job. Behind a stalled window the step queue fills,
+and it empties again only by the difference between the window's rate and the
+sweeps', while the engine still has spare cycles, so the buffer has to sit
+after the window. An entry holds the lanes, center words, row, column and
+parity of both jobs and their two valid bits, 887 flops at ECHOES 3 and R 2.
 
 An abort that meets a flush owns no step. Its marker waits in an eight-entry
 queue and follows the flush's own marker in arrival order, while the next frame
@@ -130,7 +139,7 @@ slots and statistics from it.
    * - ``bsu_window_park``
      - eight-entry queue of abort markers parked behind a flush
    * - ``bsu_window_regs``
-     - window register, queue of final and early jobs (two entries, four
+     - window register, queue of final and early jobs (seven entries, eight
        with one head), end-of-frame token
 
 Work items and the engine

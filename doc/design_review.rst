@@ -361,7 +361,7 @@ case at the ports, confirmed in simulation before its fix.
        overflowed in row 2.
      - frame lost
      - The window puts the jobs of each position with work into a queue of its
-       own (4 entries at one head, 2 with more) and moves on at once, so the
+       own (8 entries at one head, 7 with more) and moves on at once, so the
        engine works while the sweeps read. The specification counts flushed
        centers where they are released, in the stretch averages and the burst
        limit.
