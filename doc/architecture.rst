@@ -95,10 +95,10 @@ works three cycles in three.
 
 The queue has eight entries with one head and seven with more. Its depth is set
 by a narrow frame whose first R rows come at the second bound of that rule. The
-sweeps then take nearly every line-store slot and release a flushed center
-about once a cycle, and the burst limit lets eight one-echo centers in a row
-(nine positions, 24 engine cycles) come on top of a steady load at the engine
-budget. The queue counts positions, not cycles, and a lone one-echo center
+sweeps then take nearly every line-store slot, the flushed centers of all heads
+together reach the engine about once a cycle, and the burst limit lets eight
+one-echo centers in a row (nine positions, 24 engine cycles) come on top of a
+steady load at the engine budget. The queue counts positions, not cycles, and a lone one-echo center
 spreads its three cycles over two positions, so the backlog of such a burst
 drains slowly. Seven entries at one head and six at two or three heads were the
 fewest that kept up in simulation with such bursts, with and without a steady

@@ -82,14 +82,14 @@ module bsu_window_former
   // Jobs of window positions waiting for the engine. A position's final takes a
   // cycle per echo and its early work two, and the window moves on while they
   // wait. While a narrow frame's first R rows come at the rate rule's second
-  // bound, the sweeps need nearly every line-store slot and the flushed centers
-  // arrive about once a cycle, so the queue must take the engine's backlog from
-  // a burst of eight one-echo centers (nine positions, 24 engine cycles) on top
-  // of a steady load at the engine budget. The queue counts positions, not
-  // cycles, and a lone one-echo center spreads its three cycles over two
-  // positions. Seven entries at one head and six at two or three heads are the
-  // fewest that kept the sweeps on time in simulation, and we keep one more as
-  // margin.
+  // bound, the sweeps need nearly every line-store slot and the heads' flushed
+  // centers together reach the engine about once a cycle, so the queue must take
+  // the engine's backlog from a burst of eight one-echo centers (nine positions,
+  // 24 engine cycles) on top of a steady load at the engine budget. The queue
+  // counts positions, not cycles, and a lone one-echo center spreads its three
+  // cycles over two positions. Seven entries at one head and six at two or three
+  // heads are the fewest that kept the sweeps on time in simulation, and we keep
+  // one more as margin.
   localparam int unsigned JOB_DEPTH = (NUM_HEADS == 1) ? 8 : 7;
   // Aborts that meet a flush are parked until its own marker is queued. Eight
   // is a pixel FIFO's worth, and a ninth abort in one flush forces the sweeps.
