@@ -3,8 +3,8 @@
 from functools import partial
 
 from . import (burst_echoes, coverage, cut_runs, directed, edges, fifo_rate,
-               flush_aborts, flush_echoes, matrix, multihead, random_multihead,
-               randomized, rate, review, software)
+               flush_aborts, flush_bursts, flush_echoes, matrix, multihead,
+               random_multihead, randomized, rate, review, software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -107,6 +107,8 @@ SCENES["rate_row_r_full"] = partial(rate.build_rate_row_r, spare="full", part=0,
                                     parts=rate.ROW_R_PARTS)
 SCENES.update({case.name: partial(flush_echoes.build_flush_echoes, case=case)
                for case in flush_echoes.CASES})
+SCENES.update({case.name: partial(flush_bursts.build_flush_bursts, case=case)
+               for case in flush_bursts.CASES})
 
 
 def build_scene(name, build, seed):
