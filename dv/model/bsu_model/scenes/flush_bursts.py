@@ -46,19 +46,32 @@ class Case:
 
 
 # Figures of the regression rows, measured on their beats. A run of 7 one-echo
-# centers needs 21 engine cycles and a run of 8 needs 24. The flush share is
-# the flushed centers' engine cycles over the narrow frame's first R rows, and
-# the peak is the largest share of any stretch with each head's heaviest 8
-# pixels left out, both against the 90 % budget.
+# centers needs 21 engine cycles and a run of 8 needs 24, against K x P at
+# the release interval. The flush share is the flushed centers' engine cycles
+# over the narrow frame's first R rows, and the peak is the largest share of
+# any stretch with each head's heaviest 8 pixels left out, both against the
+# 90 % budget. The peak of the 7/48 rows comes from the dense rows.
 #
-#   heads  bound   P      release  K x P  runs   flush    peak
-#   1      34.03   34.22  1.069    24.2   7/48   44.7 %   89.5 %
-#   2      68.06   68.41  2.138    25.7   7/48   44.8 %   90.0 %
-#   2      68.06   68.41  2.138    25.7   8/120  91.7 %   96.8 %
+#   build          runs        bound   P       release  K x P  flush   peak
+#   1 512 3 2      7/48        34.03   34.22   1.069    24.2   44.7 %  89.5 %
+#   1 512 3 2      8/128       34.03   34.22   1.069    24.2   94.4 %  96.3 %
+#   1 512 3 2      8/32, +5 %  34.03   35.75   1.117    25.2   74.6 %  89.5 %
+#   1 512 3 2      7/48, +10 % 34.03   37.44   1.170    26.4   40.9 %  89.5 %
+#   1 512 3 2      7/96        34.03   34.22   1.069    24.2   23.4 %  89.5 %
+#   2 512 3 2      7/48        68.06   68.41   2.138    25.7   44.8 %  90.0 %
+#   2 512 3 2      8/120       68.06   68.41   2.138    25.7   91.7 %  96.8 %
+#   2 512 3 2      7/48, +10 % 68.06   74.88   2.340    28.1   40.9 %  90.0 %
+#   3 512 3 2      7/48        102.10  102.62  3.207    33.0   44.8 %  90.1 %
+#   3 512 3 2      8/120       102.10  102.62  3.207    33.0   96.2 %  99.9 %
+#   4 512 3 2      7/48        136.13  136.81  4.275    41.0   44.8 %  90.2 %
+#   4 512 3 2      8/120       136.13  136.81  4.275    41.0   90.8 %  97.6 %
+#   4 1024 4 2     7/48        268.26  269.62  4.213    40.4   46.5 %  90.3 %
+#   4 1024 4 2     8/120       268.26  269.62  4.213    40.4   90.8 %  99.5 %
 #
-# Runs of 8 every 128 at two heads would sit at the same columns in both
-# flushed rows, where K is 9.6 (20.5 cycles), so the two-head spread cases
-# use 120 instead.
+# Runs of 8 every 128 sit at the same columns in both flushed rows, where K
+# at two heads is 9.6 (20.5 cycles), so the spread cases of several heads use
+# runs every 120. Where K for a repeated burst is lower (two and four heads),
+# the rows below a run also keep its columns clear of spread echoes.
 CASES = [
     Case("flush_bursts_48_16"),
     Case("flush_bursts_48_28", first=28),
@@ -66,6 +79,11 @@ CASES = [
     Case("flush_bursts_48_stagger", stagger=True),
     Case("flush_bursts_120_16", run=8, period=120, spread=0.8),
     Case("flush_bursts_120_40", run=8, period=120, first=40, spread=0.8),
+    Case("flush_bursts_128_16", run=8, period=128, spread=0.8),
+    Case("flush_bursts_128_40", run=8, period=128, first=40, spread=0.8),
+    Case("flush_bursts_32_16", run=8, period=32, factor=1.05),
+    Case("flush_bursts_slow", factor=1.10),
+    Case("flush_bursts_96_16", period=96),
 ]
 
 
