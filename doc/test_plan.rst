@@ -183,6 +183,19 @@ Top-level scenes
      - the flush sweeps keep up while the flushed centers load the engine,
        and both frames complete without a head error (``flush_echoes*``)
      - in the suite, 1 of 15 fails in both simulators as a listed known issue
+   * - the same 16-column frame at its second bound plus 0.5 % after a
+       frame of MAX_COLS columns (512 or 1024) whose last R rows
+       hold one beat per pixel, valid only in runs of seven one-echo pixels
+       every 48, or in runs of eight every 128 (120 with more heads) with
+       one-echo pixels between them at 80 % of the budget; the first run 16
+       to 40 pixels into the row or staggered by head; at one to four heads,
+       with runs of eight every 32 at the bound plus 5 %, and controls at the
+       bound plus 10 % and with runs 96 apart
+     - runs inside the burst limit at the release interval of the flushed
+       centers and every stretch inside the budget keep the pixel FIFO from
+       overflowing, and both frames complete on every head
+       (``flush_bursts_*``)
+     - in the suite
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
