@@ -184,8 +184,8 @@ Top-level scenes
        and both frames complete without a head error (``flush_echoes*``)
      - in the suite, 1 of 15 fails in both simulators as a listed known issue
    * - the same 16-column frame at its second bound plus 0.5 % after a
-       frame of MAX_COLS columns (512 or 1024) whose last R rows
-       hold one beat per pixel, valid only in runs of seven one-echo pixels
+       frame of MAX_COLS columns (512 or 1024) whose last R rows hold one
+       beat per pixel, valid only in runs of seven or eight one-echo pixels
        every 48, or in runs of eight every 128 (120 with more heads) with
        one-echo pixels between them at 80 % of the budget; the first run 16
        to 40 pixels into the row or staggered by head; at one to four heads,
