@@ -141,8 +141,10 @@ def assertion_failed(log):
 
 def first_failure(log, tree):
     pattern = re.compile(r"fail|error|timeout|assert", re.IGNORECASE)
+    passed = re.compile(r"\bPASS(ED)?\b")
     for text in Path(log).read_text(errors="replace").splitlines():
-        if pattern.search(text) and not text.startswith(("make", "grep")):
+        # A passing scene can carry one of the words in its name (errors)
+        if pattern.search(text) and not passed.search(text) and not text.startswith(("make", "grep")):
             return text.replace(str(tree) + "/", "").strip()[:120]
     return ""
 
