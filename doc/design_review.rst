@@ -361,13 +361,25 @@ case at the ports, confirmed in simulation before its fix.
        overflowed in row 2.
      - frame lost
      - The window puts the jobs of each position with work into a queue of its
-       own (8 entries at one head, 7 with more) and moves on at once, so the
-       engine works while the sweeps read. The specification counts flushed
-       centers where they are released, in the stretch averages and the burst
-       limit.
-     - Scenes ``flush_echoes*`` at one and two heads, ECHOES 1 to 3 and R = 1
-       (the clustered case lies beyond the burst limit and stays listed), the
-       former's unit test and formal ``commit_back``.
+       own and moves on at once, so the engine works while the sweeps read
+       (depth in RR-13). The specification counts flushed centers where they
+       are released, in the stretch averages and the burst limit.
+     - Scenes ``flush_echoes*`` at one and two heads, ECHOES 1 to 3 and
+       R = 1, the former's unit test and formal ``commit_back``.
+   * - RR-13
+     - The same frames, with A's last two rows empty but for runs of 7
+       one-echo pixels every 48 pixels, inside the burst limit of flushed
+       centers. A run filled the job queue of RR-12 (4 entries at one head,
+       2 with more), so the window held its column, the step queue filled
+       behind it and the sweeps lost about 4 slots per run, more than the one
+       spare slot per pixel that the rule leaves. The narrow frame overflowed
+       in row 2 at one and two heads.
+     - frame lost
+     - The job queue holds 8 positions at one head and 7 with more, enough
+       for a burst of 8 one-echo flushed centers on top of a steady load at
+       the engine budget, with one entry of margin.
+     - Scenes ``flush_bursts_*`` at one to four heads, the former's unit
+       test and mutant M70.
 
 Histogram engine review
 -----------------------
