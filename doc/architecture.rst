@@ -98,15 +98,15 @@ by a narrow frame whose first R rows come at the second bound of that rule. The
 sweeps then take nearly every line-store slot, the flushed centers of all heads
 together reach the engine about once a cycle, and the burst limit lets eight
 one-echo centers in a row (nine positions, 24 engine cycles) come on top of a
-steady load at the engine budget. The queue counts positions, not cycles, and a lone one-echo center
-spreads its three cycles over two positions, so the backlog of such a burst
-drains slowly. Seven entries at one head and six at two or three heads were the
-fewest that kept up in simulation with such bursts, with and without a steady
-load up to the budget, and one more entry is kept as margin. A deeper step
-queue would not do the same job. Behind a stalled window the step queue fills,
-and it empties again only by the difference between the window's rate and the
-sweeps', while the engine still has spare cycles, so the buffer has to sit
-after the window. An entry holds the lanes, center words, row, column and
+steady load at the engine budget. The queue counts positions, not cycles, and a
+lone one-echo center spreads its three cycles over two positions, so the backlog
+of such a burst drains slowly. Seven entries at one head and six at two or three
+heads were the fewest that kept up in simulation with such bursts, with and
+without a steady load up to the budget, and one more entry is kept as margin. A
+deeper step queue would not do the same job. Behind a stalled window the step
+queue fills, and it empties again only by the difference between the window's
+rate and the sweeps', while the engine still has spare cycles, so the buffer has
+to sit after the window. An entry holds the lanes, center words, row, column and
 parity of both jobs and their two valid bits, 887 flops at ECHOES 3 and R 2.
 
 An abort that meets a flush owns no step. Its marker waits in an eight-entry
