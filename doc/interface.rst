@@ -485,7 +485,8 @@ need 100 %. The reference rate, 512 x 128 pixels at 25 frames per second, gives
 ``P = 58.6`` cycles; four such heads with three echoes need 59 M of the 96 M
 cycles per second. Bursts of up to 8 pixels faster than this are absorbed by
 the pixel FIFO, or 7 right after an abort whose marker takes a place of its
-own, when their echoes keep to the average of the stretch around them.
+own, when their echoes keep to the average of the stretch around them. A burst
+with more echoes must also keep the burst limit below.
 
 A center's engine work is released when the pixels R rows below it arrive, so
 the extra work of a burst with more echoes reaches the engine at the pixel
@@ -495,10 +496,12 @@ of window positions with work (4 entries at one head, 2 with more). 8 pixels of
 n echoes in a row are absorbed while ``8 x n x PHASES <= K x P``, with P the
 pixel interval of the row R rows below them. With more than one head, K also
 depends on the steady load of all heads and on whether the burst repeats at the
-same columns in the R rows below it. The table gives, for the ``burst_echoes``
-scenes of ``make test``, the largest ``8 x n x PHASES / P`` that is absorbed at
-every steady load run for that value (25 to 75 % of the engine) and the
-smallest that overflows at one of them.
+same columns in the R rows below it. The table holds for steady loads of up to
+75 % of the engine. It gives, for the ``burst_echoes`` scenes of ``make test``,
+the largest ``8 x n x PHASES / P`` that is absorbed at every steady load run for
+that value (25 to 75 %) and the smallest that overflows at one of them. Above
+75 % no K is given, and the general rule covers only bursts whose echoes keep to
+the average of the stretch around them.
 
 .. list-table::
    :header-rows: 1
