@@ -492,16 +492,16 @@ A center's engine work is released when the pixels R rows below it arrive, so
 the extra work of a burst with more echoes reaches the engine at the pixel
 interval of that later row. While the engine works it off, the head holds its
 pixel FIFO, its step queue (8 entries at one head, 4 with more) and its queue
-of window positions with work (4 entries at one head, 2 with more). 8 pixels of
+of window positions with work (8 entries at one head, 7 with more). 8 pixels of
 n echoes in a row are absorbed while ``8 x n x PHASES <= K x P``, with P the
-pixel interval of the row R rows below them. With more than one head, K also
-depends on the steady load of all heads and on whether the burst repeats at the
-same columns in the R rows below it. The table holds for steady loads of up to
+pixel interval of the row R rows below them. K depends on whether the burst
+repeats at the same columns in the R rows below it, and with more than one head
+also on the steady load of all heads. The table holds for steady loads of up to
 75 % of the engine. It gives, for the ``burst_echoes`` scenes of ``make test``,
-the largest ``8 x n x PHASES / P`` that is absorbed at every steady load run for
-that value (25 to 75 %) and the smallest that overflows at one of them. Above
-75 % no K is given, and the general rule covers only bursts whose echoes keep to
-the average of the stretch around them.
+the largest ``8 x n x PHASES / P`` that is absorbed, like every smaller value, at
+every steady load run for it (25 to 75 %) and the smallest that overflows at one
+of them. Above 75 % no K is given, and the general rule covers only bursts whose
+echoes keep to the average of the stretch around them.
 
 .. list-table::
    :header-rows: 1
@@ -512,32 +512,32 @@ the average of the stretch around them.
      - K, burst in R + 1 rows
      - overflows from
    * - 1
-     - 22.6
-     - 24
+     - 27.4
+     - 28.8
      - 22.6
      - 24
    * - 2
-     - 12
+     - 16
+     - 18
      - 14.4
-     - 9.6
-     - 12
+     - 16
    * - 3
-     - 10.3
      - 12
-     - 10.3
+     - 13.7
      - 12
+     - 13.7
    * - 4
+     - 12
+     - none up to 12
      - 9.6
      - 12
-     - 7.2
-     - 9
 
-For example, at one head 8 four-echo pixels at R = 2 are absorbed when the row
-below them comes at P = 4.25 and overflow at P = 3.5, and at two heads 8
-three-echo pixels in one row are absorbed at P = 6 and overflow at P = 5 when
-the heads need 75 % of the engine. A filling FIFO cuts the other heads' early
-turns short (see Scheduling and wait bounds), which keeps a steady head served
-beside a bursty one.
+For example, at one head 8 four-echo pixels in one row at R = 2 are absorbed
+when the row below them comes at P = 3.5 and overflow at P = 2.5 when the head
+needs 60 % of the engine, and at two heads 8 three-echo pixels in one row are
+absorbed at P = 5 and overflow at P = 4 when the heads need 75 %. A filling
+FIFO cuts the other heads' early turns short (see Scheduling and wait bounds),
+which keeps a steady head served beside a bursty one.
 
 After the last line of a frame, its last R rows are completed by flush sweeps
 that read the line store without new input. While no next frame has started,
@@ -601,7 +601,7 @@ the burst limit, whose P is then the new frame's pixel interval times
 ``COLS / COLS_prev``. For example, at one head a 16-column frame whose first
 two rows come at P = 34 after a 512-column frame releases a flushed center
 about every 1.06 cycles, so 8 flushed centers of two echoes in a row (48
-cycles) exceed the burst limit of ``22.6 x 1.06 = 24`` cycles and can overflow
+cycles) exceed the burst limit of ``27.4 x 1.06 = 29`` cycles and can overflow
 the pixel FIFO, while the same echoes spread evenly over the row keep up.
 
 Latency
