@@ -84,13 +84,22 @@ module bsu_window_former
   // wait. While a narrow frame's first R rows come at the rate rule's second
   // bound, the sweeps need nearly every line-store slot and the heads' flushed
   // centers together reach the engine about once a cycle, so the queue must take
-  // the engine's backlog from a burst of eight one-echo centers (nine positions,
-  // 24 engine cycles) on top of a steady load at the engine budget. The queue
+  // the engine's backlog from a burst of flushed centers at the burst limit on
+  // every head at once, on top of a steady load at the engine budget. The queue
   // counts positions, not cycles, and a lone one-echo center spreads its three
-  // cycles over two positions. Seven entries at one head and six at two or three
-  // heads are the fewest that kept the sweeps on time in simulation, and we keep
-  // one more as margin.
-  localparam int unsigned JOB_DEPTH = (NUM_HEADS == 1) ? 8 : 7;
+  // cycles over two positions. The depths are the fewest that kept the sweeps on
+  // time in simulation with such bursts (7, 6, 7 and 9 entries at one to four
+  // heads), plus one entry of margin.
+  function automatic int unsigned job_depth(input int unsigned heads);
+    case (heads)
+      1: return 8;
+      2: return 7;
+      3: return 8;
+      default: return 10;
+    endcase
+  endfunction
+
+  localparam int unsigned JOB_DEPTH = job_depth(NUM_HEADS);
   // Aborts that meet a flush are parked until its own marker is queued. Eight
   // is a pixel FIFO's worth, and a ninth abort in one flush forces the sweeps.
   localparam int unsigned PARK_DEPTH = 8;

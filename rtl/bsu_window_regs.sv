@@ -270,7 +270,7 @@ module bsu_window_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
+      for (int unsigned i = 0; i < JOB_DEPTH; i++) job_q[i] <= '0;
     end else begin
       for (int unsigned i = 0; i < JOB_DEPTH; i++) begin
         if (job_push && (32'(job_slot) == i)) begin
