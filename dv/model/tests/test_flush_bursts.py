@@ -337,15 +337,16 @@ def test_runs_and_spread(run):
     for head in range(build.num_heads):
         wide = frames_of(scene.epochs[0].heads[head])[0]
         flushed = wide[(WIDE_ROWS - build.radius) * cols:]
-        assert {len(pixel) for pixel in flushed} == {1}
         counts = [valid(pixel) for pixel in flushed]
+        assert all(len(pixel) == max(count, 1)
+                   for pixel, count in zip(flushed, counts))
         starts = flush_bursts.run_starts(build, case, head)
         firsts.add(starts[0])
         assert 16 <= starts[0] <= 40
         for start in starts:
-            assert counts[start:start + case.run] == [1] * case.run
+            assert counts[start:start + case.run] == case.run_counts()
         if not case.spread:
-            assert sum(counts) == case.run * len(starts)
+            assert sum(counts) == sum(case.run_counts()) * len(starts)
     if case.stagger and build.num_heads > 1:
         assert len(firsts) == build.num_heads
 

@@ -1,5 +1,5 @@
-"""Runs of one-echo flushed centers released by a 16-column frame at the
-second bound of the rate rule."""
+"""Runs of flushed centers released by a 16-column frame at the second bound
+of the rate rule."""
 
 from dataclasses import dataclass
 
@@ -18,8 +18,8 @@ NARROW_ROWS = 7
 # Valid echoes per pixel of the narrow frame's first R rows
 SLOW_DENSITY = 0.25
 
-# Burst limit K of the interface specification, for a burst in one row and
-# for one that repeats at the same columns in the R rows below
+# Burst limit K of flushed centers in the interface specification, for a
+# burst in one row and for one that repeats at the same columns below
 K_ONE_ROW = {1: 22.6, 2: 12, 3: 10.3, 4: 9.6}
 K_REPEATED = {1: 22.6, 2: 9.6, 3: 10.3, 4: 7.2}
 
@@ -29,7 +29,8 @@ REPEAT_GUARD = 3
 
 @dataclass(frozen=True)
 class Case:
-    """Runs of run one-echo pixels every period pixels of the flushed rows,
+    """Runs of run pixels every period pixels of the flushed rows, with one
+    valid echo each or the valid echoes of counts,
     counted in raster order, the first one first pixels into the first
     flushed row (or first + 24 h / (NUM_HEADS - 1) on head h when staggered).
     With spread, one-echo pixels fill the gaps between runs at that share
@@ -43,6 +44,10 @@ class Case:
     factor: float = 1.005
     spread: float = 0.0
     stagger: bool = False
+    counts: tuple = ()
+
+    def run_counts(self):
+        return list(self.counts) if self.counts else [1] * self.run
 
 
 # Figures of the regression rows, measured on their beats. A run of 7 one-echo
@@ -77,6 +82,10 @@ class Case:
 # at two heads is 9.6 (20.5 cycles), so the spread cases of several heads use
 # runs every 120. Where K for a repeated burst is lower (two and four heads),
 # the rows below a run also keep its columns clear of spread echoes.
+#
+# The e11 and e13 rows put 11 or 13 valid echoes into each run of 8, at K x P
+# of three and four heads (33 of 33.0 and 39 of 41.0 cycles), with spread
+# echoes at 60 % of the budget between the runs, on every head at once.
 CASES = [
     Case("flush_bursts_48_16"),
     Case("flush_bursts_48_28", first=28),
@@ -90,6 +99,14 @@ CASES = [
     Case("flush_bursts_slow", factor=1.10),
     Case("flush_bursts_96_16", period=96),
     Case("flush_bursts_48_16_eight", run=8),
+    Case("flush_bursts_e11_28", run=8, period=120, first=28, spread=0.6,
+         counts=(1, 2, 1, 2, 1, 2, 1, 1)),
+    Case("flush_bursts_e11_40", run=8, period=120, first=40, spread=0.6,
+         counts=(1, 2, 1, 2, 1, 2, 1, 1)),
+    Case("flush_bursts_e13_28", run=8, period=120, first=28, spread=0.6,
+         counts=(2, 2, 2, 1, 2, 2, 1, 1)),
+    Case("flush_bursts_e13_40", run=8, period=120, first=40, spread=0.6,
+         counts=(2, 2, 2, 1, 2, 2, 1, 1)),
 ]
 
 
@@ -132,8 +149,9 @@ def flushed_counts(build, case, rng, head):
     counts = [0] * length
     in_run = [False] * length
     for start in run_starts(build, case, head):
-        for place in range(start, start + case.run):
-            counts[place] = 1
+        for place, count in zip(range(start, start + case.run),
+                                case.run_counts()):
+            counts[place] = count
             in_run[place] = True
     if case.spread:
         free = [place for place in range(length) if not in_run[place]]
@@ -185,7 +203,8 @@ def check_case(build, case):
     if interval < rule_bound(build, wide_cols(build), NARROW_COLS):
         raise SceneError("the narrow frame's first rows break the rule")
     release = release_interval(build, case)
-    if case.run * build.phases > K_ONE_ROW[build.num_heads] * release:
+    if sum(case.run_counts()) * build.phases > \
+            K_ONE_ROW[build.num_heads] * release:
         raise SceneError("a run exceeds the burst limit")
     if spread_density(build, case) >= 1:
         raise SceneError("the spread needs more than one echo a pixel")
