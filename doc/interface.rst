@@ -491,17 +491,19 @@ with more echoes must also keep the burst limit below.
 A center's engine work is released when the pixels R rows below it arrive, so
 the extra work of a burst with more echoes reaches the engine at the pixel
 interval of that later row. While the engine works it off, the head holds its
-pixel FIFO, its step queue (8 entries at one head, 4 with more) and its queue
-of window positions with work (8 entries at one head, 7 with more). 8 pixels of
-n echoes in a row are absorbed while ``8 x n x PHASES <= K x P``, with P the
-pixel interval of the row R rows below them. K depends on whether the burst
-repeats at the same columns in the R rows below it, and with more than one head
-also on the steady load of all heads. The table holds for steady loads of up to
-75 % of the engine. It gives, for the ``burst_echoes`` scenes of ``make test``,
-the largest ``8 x n x PHASES / P`` that is absorbed, like every smaller value, at
-every steady load run for it (25 to 75 %) and the smallest that overflows at one
-of them. Above 75 % no K is given, and the general rule covers only bursts whose
-echoes keep to the average of the stretch around them.
+pixel FIFO, its step queue (8 entries at one head, 4 with more) and its queue of
+window positions with work (8 entries at one and three heads, 7 at two and 10 at
+four). 8 pixels of n echoes in a row are absorbed while
+``8 x n x PHASES <= K x P``, with P the pixel interval of the row R rows below
+them. K depends on whether the burst repeats at the same columns in the R rows
+below it, and with more than one head also on the steady load of all heads. The
+table holds for steady loads of up to 75 % of the engine. It gives, for the
+``burst_echoes`` scenes of ``make test``, the largest ``8 x n x PHASES / P``
+that is absorbed, like every smaller value, at every steady load run for it (25
+to 75 %), with one head bursting while the others keep the steady load, and the
+smallest that overflows at one of them. Above 75 % no K is given, and the
+general rule covers only bursts whose echoes keep to the average of the stretch
+around them.
 
 .. list-table::
    :header-rows: 1
@@ -598,11 +600,38 @@ hundreds of cycles, even when the line store keeps up.
 The flushed centers count where they are released, ``COLS_prev / COLS`` of them
 in each pixel interval, both in the stretch averages of the general rule and in
 the burst limit, whose P is then the new frame's pixel interval times
-``COLS / COLS_prev``. For example, at one head a 16-column frame whose first
-two rows come at P = 34 after a 512-column frame releases a flushed center
-about every 1.06 cycles, so 8 flushed centers of two echoes in a row (48
-cycles) exceed the burst limit of ``27.4 x 1.06 = 29`` cycles and can overflow
-the pixel FIFO, while the same echoes spread evenly over the row keep up.
+``COLS / COLS_prev``. Behind a much narrower frame they reach the engine about
+once a cycle from all heads together, faster than any row of new pixels, so
+their burst limit takes K from its own table. The ``flush_bursts`` scenes of
+``make test`` run bursts in one row up to these values on every head at once,
+at the second bound of the rule for narrower frames and at steady loads up to
+the engine budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - heads
+     - K, flushed burst in one row
+     - K, flushed burst repeated in the row below
+   * - 1
+     - 22.6
+     - 22.6
+   * - 2
+     - 12
+     - 9.6
+   * - 3
+     - 10.3
+     - 10.3
+   * - 4
+     - 9.6
+     - 7.2
+
+For example, at one head a 16-column frame whose first two rows come at P = 34
+after a 512-column frame releases a flushed center about every 1.06 cycles.
+8 flushed centers of one echo in a row (24 cycles) keep the burst limit of
+``22.6 x 1.06 = 24`` cycles, while 8 of two echoes (48 cycles) exceed it and
+can overflow the pixel FIFO, and the same echoes spread evenly over the row keep
+up.
 
 Latency
 -------
