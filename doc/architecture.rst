@@ -93,21 +93,22 @@ frames does not budget for. For example, a flushed row with a one-echo center
 every third column keeps the window at one column per cycle while the engine
 works three cycles in three.
 
-The queue has eight entries with one head and seven with more. Its depth is set
-by a narrow frame whose first R rows come at the second bound of that rule. The
-sweeps then take nearly every line-store slot, the flushed centers of all heads
-together reach the engine about once a cycle, and the burst limit lets eight
-one-echo centers in a row (nine positions, 24 engine cycles) come on top of a
-steady load at the engine budget. The queue counts positions, not cycles, and a
-lone one-echo center spreads its three cycles over two positions, so the backlog
-of such a burst drains slowly. Seven entries at one head and six at two or three
-heads were the fewest that kept up in simulation with such bursts, with and
-without a steady load up to the budget, and one more entry is kept as margin. A
-deeper step queue would not do the same job. Behind a stalled window the step
-queue fills, and it empties again only by the difference between the window's
-rate and the sweeps', while the engine still has spare cycles, so the buffer has
-to sit after the window. An entry holds the lanes, center words, row, column and
-parity of both jobs and their two valid bits, 887 flops at ECHOES 3 and R 2.
+The queue has 8 entries at one head, 7 at two, 8 at three and 10 at four. Its
+depth is set by a narrow frame whose first R rows come at the second bound of
+that rule. The sweeps then take nearly every line-store slot, the flushed
+centers of all heads together reach the engine about once a cycle, and the
+burst limit of flushed centers lets every head send a run of eight of them at
+once (24 engine cycles at one and two heads, 33 at three and 39 at four) on top
+of a steady load at the engine budget. The queue counts positions, not cycles,
+and a lone one-echo center spreads its three cycles over two positions, so the
+backlog of such a burst drains slowly. 7, 6, 7 and 9 entries at one to four
+heads were the fewest that kept up in simulation with such bursts, and one more
+entry is kept as margin. A deeper step queue would not do the same job. Behind a
+stalled window the step queue fills, and it empties again only by the difference
+between the window's rate and the sweeps', while the engine still has spare
+cycles, so the buffer has to sit after the window. An entry holds the lanes,
+center words, row, column and parity of both jobs and their two valid bits, 887
+flops at ECHOES 3 and R 2.
 
 An abort that meets a flush owns no step. Its marker waits in an eight-entry
 queue and follows the flush's own marker in arrival order, while the next frame
@@ -139,8 +140,8 @@ slots and statistics from it.
    * - ``bsu_window_park``
      - eight-entry queue of abort markers parked behind a flush
    * - ``bsu_window_regs``
-     - window register, queue of final and early jobs (seven entries, eight
-       with one head), end-of-frame token
+     - window register, queue of final and early jobs (7 to 10 entries by
+       head count), end-of-frame token
 
 Work items and the engine
 -------------------------

@@ -375,11 +375,12 @@ case at the ports, confirmed in simulation before its fix.
        spare slot per pixel that the rule leaves. The narrow frame overflowed
        in row 2 at one and two heads.
      - frame lost
-     - The job queue holds 8 positions at one head and 7 with more, enough
-       for a burst of 8 one-echo flushed centers on top of a steady load at
+     - The job queue holds 8 positions at one head, 7 at two, 8 at three and
+       10 at four, enough for a run of 8 flushed centers at the burst limit
+       of flushed centers on every head at once, on top of a steady load at
        the engine budget, with one entry of margin.
      - Scenes ``flush_bursts_*`` at one to four heads, the former's unit
-       test and mutant M70.
+       test and mutants M70, M73 and M74.
 
 Histogram engine review
 -----------------------
