@@ -524,15 +524,15 @@ around them.
      - 14.4
      - 16
    * - 3
-     - 12
      - 13.7
+     - 16
      - 12
      - 13.7
    * - 4
      - 12
-     - none up to 12
-     - 9.6
+     - none of the runs (up to 12)
      - 12
+     - none of the runs (up to 12)
 
 For example, at one head 8 four-echo pixels in one row at R = 2 are absorbed
 when the row below them comes at P = 3.5 and overflow at P = 2.5 when the head

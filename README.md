@@ -151,7 +151,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
 | line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,195 of 3,201) and 99.7 % of branches (1,377 of 1,381) over both blocks; the suppressor's files 99.95 % of lines (2,062 of 2,063) and 99.7 % of branches (882 of 885), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.1 % of branches (`bsu_window_regs.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
-| mutants killed by their tests | at most two waived | 27 of 30 killed, 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
+| mutants killed by their tests | at most two waived | 32 of 35 killed (M70 to M74 added for the window's job queue), 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
@@ -267,18 +267,19 @@ weakness, one line each with its reason. The main ones:
   back-pressures the window former.
 - A burst of 8 pixels with more echoes than the pixels around it overflows the
   pixel FIFO once its centers need more engine cycles than the head can hold
-  while the row that releases them arrives: 22.6 of that row's pixel
-  intervals at one head (`8 x n x PHASES <= 22.6 x P`), and at two to four
-  heads between 7.2 and 12, lower at higher steady loads and when the burst
-  repeats in the rows below. The specification states these limits in a table,
-  and the `burst_echoes_*` scenes beyond them stay listed because they expect
-  no overflow. Absorbing any such burst would take deeper per-head buffering.
+  while the row that releases them arrives: 27.4 of that row's pixel
+  intervals at one head (`8 x n x PHASES <= 27.4 x P`), 22.6 when the burst
+  repeats in the rows below, and between 12 and 16 at two to four heads, lower
+  at higher steady loads. The specification states these limits in a table for
+  steady loads up to 75 % of the engine, and the `burst_echoes_*` scenes beyond
+  them stay listed because they expect no overflow. The scenes burst on one
+  head at a time, and none runs above 75 %.
 - Flushed centers count where they are released, about one per cycle behind a
-  much narrower frame, so echoes clustered in the last R rows of a wide frame
-  can exceed the burst limit there. Scene `flush_echoes_cluster` overflows and
-  stays listed. In probes outside the regression, flushed echoes placed at
-  random overflowed at one head from 80 % of the engine budget on average,
-  because random clusters exceed the stretch averages of the rate rule.
+  much narrower frame, and their bursts have a limit of their own (K = 22.6 at
+  one head down to 9.6 at four). The window's job queue is sized for runs at
+  that limit on every head at once, with one entry of margin that the
+  regression shows only at three heads. No scene places flushed echoes at
+  random, and repeated flushed bursts are run at one head only.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
