@@ -190,12 +190,15 @@ Top-level scenes
        one-echo pixels between them at 80 % of the budget; the first run 16
        to 40 pixels into the row or staggered by head; at one to four heads,
        with runs of eight every 32 at the bound plus 5 %, and controls at the
-       bound plus 10 % and with runs 96 apart
-     - runs inside the burst limit at the release interval of the flushed
-       centers and every stretch inside the budget keep the pixel FIFO from
-       overflowing, and both frames complete on every head
-       (``flush_bursts_*``)
-     - in the suite
+       bound plus 10 % and with runs 96 apart; at three and four heads also
+       runs of eight with 11 or 13 valid echoes every 120, at the burst limit
+       of flushed centers, with one-echo pixels between them at 60 % of the
+       budget
+     - runs inside the burst limit of flushed centers at their release
+       interval, on every head at once, and every stretch inside the budget
+       keep the pixel FIFO from overflowing, and both frames complete on
+       every head (``flush_bursts_*``)
+     - in the suite, every run passes in both simulators
 
 The register-header test (``dv/header``, run by ``make test``) drives the block
 through the C header over DPI at one, two and four heads. It touches every
