@@ -6,7 +6,6 @@ import os
 import numpy as np
 import pytest
 
-from bsu_model import regs
 from bsu_model.build import Build
 from bsu_model.scene import SceneError
 from bsu_model.scenes import SCENES, flush_bursts
@@ -15,7 +14,7 @@ from bsu_model.scenes.flush_bursts import (K_ONE_ROW, K_REPEATED,
                                            WIDE_ROWS, Case)
 from bsu_model.scenes.flush_echoes import rule_bound
 
-from apb_reads import final_reads
+from apb_reads import assert_two_frames_complete
 from beat_lists import frames_of, pixel_starts
 
 ONE = Build(1, 512, 3, 2)
@@ -356,23 +355,7 @@ def test_runs_and_spread(run):
 def test_model_expects_both_frames_complete(run):
     name, build, seed = run
     scene = scene_of(name, build, seed)
-    irq = [access for access in scene.epochs[-1].apb
-           if access.kind == "R" and access.addr == regs.IRQ_STATUS]
-    assert len(irq) == 1
-    for head in range(build.num_heads):
-        assert [line[:2] for line in scene.stats[head][-1]] == \
-            [(0, 0), (0, 0)]
-        reads = final_reads(scene, head)
-        assert reads[regs.FRAME_COUNT] == 2
-        assert reads[regs.DROP_TOTAL] == 0
-        for offset in regs.ERRORS:
-            assert reads[offset] == 0
-        assert not irq[0].data & 1 << (4 + head)
-        assert irq[0].mask & 1 << (4 + head)
-        echoes = sum(valid(pixel) for frame in
-                     frames_of(scene.epochs[0].heads[head])
-                     for pixel in frame)
-        assert len(scene.records[head][-1]) == echoes
+    assert_two_frames_complete(scene, build.num_heads)
 
 
 # The checks catch a scene outside the rule

@@ -12,7 +12,7 @@ from bsu_model.scenes import SCENES, flush_echoes
 from bsu_model.scenes.flush_echoes import (CLUSTER_PIXELS, NARROW_ROWS,
                                            WIDE_ROWS, Case)
 
-from apb_reads import final_reads
+from apb_reads import assert_two_frames_complete
 from beat_lists import frames_of, pixel_starts
 
 ONE = Build(1, 512, 3, 2)
@@ -273,23 +273,7 @@ def test_engine_share_of_the_flushed_centers(run):
 def test_model_expects_both_frames_complete(run):
     name, build = run
     scene = scene_of(name, build)
-    irq = [access for access in scene.epochs[-1].apb
-           if access.kind == "R" and access.addr == regs.IRQ_STATUS]
-    assert len(irq) == 1
-    for head in range(build.num_heads):
-        assert [line[:2] for line in scene.stats[head][-1]] == \
-            [(0, 0), (0, 0)]
-        reads = final_reads(scene, head)
-        assert reads[regs.FRAME_COUNT] == 2
-        assert reads[regs.DROP_TOTAL] == 0
-        for offset in regs.ERRORS:
-            assert reads[offset] == 0
-        assert not irq[0].data & 1 << (4 + head)
-        assert irq[0].mask & 1 << (4 + head)
-        echoes = sum(valid(pixel) for frame in
-                     frames_of(scene.epochs[0].heads[head])
-                     for pixel in frame)
-        assert len(scene.records[head][-1]) == echoes
+    assert_two_frames_complete(scene, build.num_heads)
 
 
 @pytest.mark.parametrize("build", [ONE, TWO])
