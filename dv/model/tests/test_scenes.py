@@ -9,7 +9,7 @@ from bsu_model.build import Build
 from bsu_model.fields import Echo
 from bsu_model.model import beat_cycles, run_scene
 from bsu_model.scene import read_scene, write_scene
-from bsu_model.scenes import SCENES, build_scene, burst_echoes
+from bsu_model.scenes import SCENES, build_scene, burst_echoes, flush_bursts
 from bsu_model.scenes.physical import masked_shares
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..",
@@ -21,7 +21,9 @@ FULL_SIZE = ("full_rate", "isolation", "latency_in_phase")
 OTHER_BUILDS = ("two_heads", "latency_slow_head", "multi_rate", "stall_frame",
                 "r1_mixed", "r1_mixed_half", "rate_isolation",
                 "rate_isolation_spare", "burst_starve", "burst_starve_equal",
-                *(shape.name for shape in burst_echoes.SHAPES))
+                *(shape.name for shape in burst_echoes.SHAPES),
+                # Runs at the flushed-center limit of three and four heads
+                *(case.name for case in flush_bursts.CASES if case.counts))
 # Scenes whose frames are all cut before any center is scored
 NO_RECORDS = ("cut_run",)
 SMALL_SCENES = [name for name in SCENES
