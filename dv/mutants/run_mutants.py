@@ -135,14 +135,21 @@ def builds(tree, path):
     return result.returncode == 0, (result.stdout + result.stderr).strip()
 
 
+def log_lines(log):
+    """Lines of a log, read one at a time; an assertion that fires every cycle
+    can write gigabytes."""
+    with open(log, errors="replace") as handle:
+        yield from handle
+
+
 def assertion_failed(log):
-    return ASSERTION.search(Path(log).read_text(errors="replace")) is not None
+    return any(ASSERTION.search(text) for text in log_lines(log))
 
 
 def first_failure(log, tree):
     pattern = re.compile(r"fail|error|timeout|assert", re.IGNORECASE)
     passed = re.compile(r"\bPASS(ED)?\b")
-    for text in Path(log).read_text(errors="replace").splitlines():
+    for text in log_lines(log):
         # A passing scene can carry one of the words in its name (errors)
         if pattern.search(text) and not passed.search(text) and not text.startswith(("make", "grep")):
             return text.replace(str(tree) + "/", "").strip()[:120]
