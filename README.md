@@ -133,7 +133,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 690 of 830 runs pass (415 scene runs x 2 simulators); the 140 failing runs are the 70 listed known issues: 18 scenes that break the rate rule for narrower frames, 50 `burst_echoes_*` scenes beyond the burst limit, `flush_echoes_cluster` beyond the burst limit of flushed centers and the slow-head latency case | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 824 of 906 runs pass (453 scene runs x 2 simulators); the 82 failing runs are the 41 listed known issues: 18 scenes that break the rate rule for narrower frames, 22 `burst_echoes_*` scenes beyond the burst limit and the slow-head latency case | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -149,18 +149,18 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: cells, area, utilization, wire length | none set | 192,036 cells after routing (151,205 synthesized), 2.81 mm2 of cells plus 0.81 mm2 of macros in a 7.28 mm2 core, 43.4 % outside the macros, 8.16 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
-| line and branch coverage, every RTL file and in total | at least 90 % each | 99.8 % of lines (3,195 of 3,201) and 99.7 % of branches (1,377 of 1,381) over both blocks; the suppressor's files 99.95 % of lines (2,062 of 2,063) and 99.7 % of branches (882 of 885), each at least 99.5 % of lines (`bsu_scheduler.sv`) and 98.1 % of branches (`bsu_window_regs.sv`) (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 99.6 % of lines (3,195 of 3,207) and 99.4 % of branches (1,377 of 1,385) over both blocks; the suppressor's files 99.7 % of lines (2,062 of 2,069) and 99.2 % of branches (882 of 889), each at least 97.0 % of lines and 94.8 % of branches (`bsu_window_former.sv`, whose constant function for the job queue's depth runs only during elaboration and counts as uncovered) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 32 of 35 killed (M70 to M74 added for the window's job queue), 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
-which merged the 463 passing Verilator runs at the top level (345 of the
+which merged the 530 passing Verilator runs at the top level (412 of the
 suppressor, 118 of the engine) and 24 unit runs:
 
 | File | Lines | Branches |
 |---|---|---|
-| `bsu_window_former.sv` | 100 % (197) | 100 % (73) |
+| `bsu_window_former.sv` | 97.0 % (197 of 203) | 94.8 % (73 of 77) |
 | `bsu_window_flush.sv` | 100 % (129) | 98.4 % (63 of 64) |
 | `bsu_window_park.sv` | 100 % (13) | 100 % (8) |
 | `bsu_scorer.sv` | 100 % (330) | 100 % (95) |
@@ -178,7 +178,7 @@ suppressor, 118 of the engine) and 24 unit runs:
 | `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
 | `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
 | `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
-| total | 99.95 % (2,062 of 2,063) | 99.7 % (882 of 885) |
+| total | 99.7 % (2,062 of 2,069) | 99.2 % (882 of 889) |
 
 Proofs of `make formal`, with their reach (details and sizes in
 `formal/README.rst`):
@@ -240,9 +240,12 @@ states: the rate rule for narrower frames or the burst limit of the head
 timing model.
 
 For this landing, `make -k ci` ran on a clean clone of its code with an empty
-home folder in 62 minutes on this eight-core machine, with both blocks in every
-target, and passed: lint, test, elab, coverage, formal (61 tasks) and mutants
-(65 active rows). Only documents changed after that run.
+home folder in 70 minutes on this eight-core machine, with both blocks in every
+target. Lint, test, elab, coverage and formal (61 tasks) passed. The mutants
+step was stopped by the system when its runner read one row's 13 GB log whole
+and ran out of memory. The runner now reads logs a line at a time, and
+`make mutants` then ran on a clean clone and passed (70 active rows). Only
+documents changed after that.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
