@@ -2,7 +2,7 @@
 
 from bsu_model import regs
 
-from beat_lists import frames_of
+from beat_lists import frames_of, valid
 
 
 def final_reads(scene, head):
@@ -31,7 +31,7 @@ def assert_two_frames_complete(scene, num_heads):
             assert reads[offset] == 0
         assert not irq[0].data & 1 << (4 + head)
         assert irq[0].mask & 1 << (4 + head)
-        echoes = sum(echo.valid for frame in
+        echoes = sum(valid(pixel) for frame in
                      frames_of(scene.epochs[0].heads[head])
-                     for pixel in frame for echo in pixel)
+                     for pixel in frame)
         assert len(scene.records[head][-1]) == echoes

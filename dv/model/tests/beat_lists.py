@@ -4,6 +4,11 @@ from bsu_model.fields import FRAME_START, PIXEL_END, Echo
 from bsu_model.model import beat_cycles
 
 
+def valid(pixel):
+    """Valid echoes of a pixel."""
+    return sum(echo.valid for echo in pixel)
+
+
 def frames_of(beats):
     """Pixels of every frame started in a beat list, as lists of Echo.
 

@@ -18,7 +18,7 @@ from bsu_model.scenes.burst_echoes import (BURST_COL, BURST_PIXELS, BURST_ROW,
                                            ONE_HEAD_SHAPES, SHAPES, Shape)
 
 from apb_reads import final_reads
-from beat_lists import frames_of, pixel_starts
+from beat_lists import frames_of, pixel_starts, valid
 
 ONE = Build(1, 64, 4, 2)
 TWO = Build(2, 64, 4, 2)
@@ -47,10 +47,6 @@ def case_id(case):
 @functools.lru_cache(maxsize=None)
 def scene_of(shape, build, seed=REGRESSION_SEED):
     return SCENES[shape.name](shape.name, build, seed)
-
-
-def valid(pixel):
-    return sum(echo.valid for echo in pixel)
 
 
 def burst_cells(build, shape):

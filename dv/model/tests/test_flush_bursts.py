@@ -15,7 +15,7 @@ from bsu_model.scenes.flush_bursts import (K_ONE_ROW, K_REPEATED,
 from bsu_model.scenes.flush_echoes import rule_bound
 
 from apb_reads import assert_two_frames_complete
-from beat_lists import frames_of, pixel_starts
+from beat_lists import frames_of, pixel_starts, valid
 
 ONE = Build(1, 512, 3, 2)
 TWO = Build(2, 512, 3, 2)
@@ -64,10 +64,6 @@ def case_of(name):
 @functools.lru_cache(maxsize=None)
 def scene_of(name, build, seed=SEED):
     return SCENES[name](name, build, seed)
-
-
-def valid(pixel):
-    return sum(echo.valid for echo in pixel)
 
 
 # Timing read back from one head's beats

@@ -13,7 +13,7 @@ from bsu_model.scenes.flush_echoes import (CLUSTER_PIXELS, NARROW_ROWS,
                                            WIDE_ROWS, Case)
 
 from apb_reads import assert_two_frames_complete
-from beat_lists import frames_of, pixel_starts
+from beat_lists import frames_of, pixel_starts, valid
 
 ONE = Build(1, 512, 3, 2)
 TWO_ECHOES = Build(1, 512, 2, 2)
@@ -43,10 +43,6 @@ def case_of(name):
 @functools.lru_cache(maxsize=None)
 def scene_of(name, build):
     return SCENES[name](name, build, SEED)
-
-
-def valid(pixel):
-    return sum(echo.valid for echo in pixel)
 
 
 def rows_of(pixels, cols):
