@@ -244,8 +244,9 @@ home folder in 70 minutes on this eight-core machine, with both blocks in every
 target. Lint, test, elab, coverage and formal (61 tasks) passed. The mutants
 step was stopped by the system when its runner read one row's 13 GB log whole
 and ran out of memory. The runner now reads logs a line at a time, and
-`make mutants` then ran on a clean clone and passed (70 active rows). Only
-documents changed after that.
+`make mutants` then ran on a clean clone and passed (70 active rows). After
+that, only documents and a shared model-test helper changed, and the model
+tests that use the helper pass.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
