@@ -21,7 +21,8 @@ module bsu_hist_evict_scan_check
 
   localparam int unsigned ADDR_W = $clog2(BINS);
   localparam int unsigned SELECT_W = (GROUP > 1) ? $clog2(GROUP) : 1;
-  localparam int unsigned EVICTION_LIMIT = GROUP * (BINS / 2 - 1);
+  localparam int unsigned LANE_LIMIT = BINS / 2 - 1;
+  localparam int unsigned EVICTION_LIMIT = GROUP * LANE_LIMIT;
   // The echo stage adds a count's bits from STAT_W / 2 up in a later cycle than the rest.
   localparam int unsigned SPLIT_W = STAT_W / 2;
 
@@ -143,7 +144,9 @@ module bsu_hist_evict_scan_check
   // Evictions of the group, lane by lane
   // The scan adds the lanes' pulses in one sum per cycle. We keep each lane's share since the
   // group was taken, and running totals over lanes 0 to l that grow by the same partial sums
-  // as the scan's, so that every helper below relates only two or three neighbouring terms.
+  // as the scan's, so that every helper relates only neighbouring terms. One helper against
+  // the sum over all lanes took five minutes at GROUP 32, because the solver has to reorder
+  // the whole sum, and these take seconds.
   localparam int unsigned POPCOUNT_W = $clog2(GROUP + 1);
 
   logic [GROUP-1:0][   EVICT_W-1:0] part_q;
@@ -178,7 +181,7 @@ module bsu_hist_evict_scan_check
     always_comb begin
       if (rst_ni && HELPERS) begin
         h_part : assert (part_q[l] <= evictions[l]);
-        h_prefix_bound : assert (32'(prefix_q[l]) <= (l + 1) * (BINS / 2 - 1));
+        h_prefix_bound : assert (32'(prefix_q[l]) <= (l + 1) * LANE_LIMIT);
         if (l == 0) begin
           h_prefix_first : assert (prefix_q[l] == part_q[l]);
         end else begin
