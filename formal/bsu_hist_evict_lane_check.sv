@@ -1,7 +1,4 @@
 // Histogram lane: at most BINS / 2 - 1 evictions per group
-// A run closes on a failing window right after a passing one, and only windows of bins 1 to
-// BINS - 1 can pass, so the BINS + 1 windows of a group close at most BINS / 2 runs. The first
-// of them finds the list empty and is kept, which leaves BINS / 2 - 1 evictions.
 
 module bsu_hist_evict_lane_check
   import bsu_hist_pkg::*;
@@ -106,6 +103,9 @@ module bsu_hist_evict_lane_check
   end
 
   // Goal
+  // A run closes on a failing window right after a passing one, and only windows of bins 1 to
+  // BINS - 1 can pass, so the BINS + 1 windows of a group close at most BINS / 2 runs. The first
+  // of them finds the list empty and is kept, which leaves BINS / 2 - 1 evictions.
   always_comb begin
     if (rst_ni) begin
       a_evictions_bounded : assert (evictions_bounded);

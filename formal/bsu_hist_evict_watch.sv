@@ -1,6 +1,4 @@
-// Histogram lane: the step stream it is given and the evictions it reports per group
-// The lane proof assumes stream_legal_o and proves evictions_bounded_o, and the scan proof
-// does the reverse for every lane, so both read the two rules from this one module.
+// Histogram lane: rules of its step stream and the bound on its evictions per group
 
 module bsu_hist_evict_watch
   import bsu_hist_pkg::*;
@@ -85,6 +83,8 @@ module bsu_hist_evict_watch
   end
 
   // Lane guarantee
+  // The lane proof assumes the stream rules and proves this bound, and the scan proof does the
+  // reverse for every lane, so both take the two rules from here.
   assign evictions_bounded_o = (32'(evictions_q) <= EVICTION_LIMIT);
 
   assign steps_o     = steps_q;
