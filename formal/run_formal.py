@@ -9,7 +9,10 @@ import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
+from functools import partial
 from pathlib import Path
+
+import mutant_miter
 
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent
@@ -69,36 +72,68 @@ def run_task(sby, task, build):
                 process.wait()
             handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
             status = "TIMEOUT"
-    return sby.stem, task, status, time.time() - start, log
+    return sby.stem, task, status, time.time() - start, log, status == "PASS"
+
+
+def run_miter(mutant, module, label, params, build):
+    stem = "miter_" + mutant.ident
+    status, seconds, log = mutant_miter.prove(mutant, module, label, params, build / stem / label)
+    ok, word = mutant_miter.verdict(mutant.ident, status)
+    return stem, label, word, seconds, log, ok
+
+
+def miter_jobs(table):
+    """Every equivalent row that names the miter, and the control rows that
+    the miter must tell apart from the clean RTL."""
+    rows = [m.ident for m in mutant_miter.run_mutants.read_table(table)
+            if m.status.startswith("equivalent") and mutant_miter.run_mutants.MITER_NAME.search(m.status)]
+    jobs = []
+    for ident in rows + list(mutant_miter.CONTROLS):
+        try:
+            jobs += [(f"miter_{ident}", job[2], partial(run_miter, *job))
+                     for job in mutant_miter.proof_jobs(table, ident)]
+        except mutant_miter.MiterError as error:
+            jobs.append((f"miter_{ident}", "-", partial(miter_error, ident, str(error))))
+    return jobs
+
+
+def miter_error(ident, message, build):
+    log = build / f"miter_{ident}.log"
+    log.write_text(message + "\n")
+    return f"miter_{ident}", "-", "ERROR", 0.0, log, False
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "formal"))
-    parser.add_argument("--only", help="run the .sby files whose name contains this")
+    parser.add_argument("--only", help="run the .sby files and miter rows whose name contains this")
     parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8))
+    parser.add_argument("--table", type=Path, default=mutant_miter.run_mutants.TABLE,
+                        help="mutant table whose equivalent rows the miter proves")
     args = parser.parse_args()
     build = Path(args.build_dir).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     files = sorted(FORMAL_DIR.glob("*.sby"))
+    jobs = [(sby.stem, task, partial(run_task, sby, task)) for sby in files
+            for task in sby_tasks(sby)]
+    jobs += miter_jobs(args.table.resolve())
     if args.only:
-        files = [f for f in files if args.only in f.stem]
-    jobs = [(sby, task) for sby in files for task in sby_tasks(sby)]
+        jobs = [job for job in jobs if args.only in job[0]]
     rank = {name: index for index, name in enumerate(SLOW_TASKS)}
-    jobs.sort(key=lambda job: rank.get(f"{job[0].stem} {job[1]}", len(rank)))
+    jobs.sort(key=lambda job: rank.get(f"{job[0]} {job[1]}", len(rank)))
     if not jobs:
         print("no formal task found")
         print("0 passed, 1 failed")
         return 1
 
     with ThreadPoolExecutor(max_workers=args.j) as pool:
-        results = list(pool.map(lambda job: run_task(job[0], job[1], build), jobs))
+        results = list(pool.map(lambda job: job[2](build), jobs))
 
     failed = 0
-    for stem, task, status, secs, log in sorted(results):
+    for stem, task, status, secs, log, ok in sorted(results, key=lambda result: result[:2]):
         print(f"formal {stem:18s} {task:11s} {status:8s} {secs:7.1f}s  {log}")
-        failed += status != "PASS"
+        failed += not ok
     print(f"{len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
