@@ -18,6 +18,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SKIP = shutil.ignore_patterns(".git", "build", "build_*", "__pycache__", "*.pyc")
 PROOF = re.compile(r"\bformal/(\w+)\.sby\b")
+MITER = "formal/mutant_miter.py"
+MITER_NAME = re.compile(r"\b%s\b" % re.escape(MITER))
 # File list and top of each block, the suppressor's first
 TOPS = (("rtl/bsu_rtl.f", "bsu_top"), ("rtl/bsu_hist.f", "bsu_hist_top"))
 ASSERTION = re.compile(r"assertion \w+ failed")
@@ -124,6 +126,28 @@ def top_of(path):
     return TOPS[0]
 
 
+def listed(file_list):
+    return set((ROOT / file_list).read_text().split())
+
+
+def block_of(path):
+    """The engine holds the files of its own list that the suppressor's lacks."""
+    if path in listed("rtl/bsu_hist.f") and path not in listed("rtl/bsu_rtl.f"):
+        return "engine"
+    return "suppressor"
+
+
+BLOCKS = ("suppressor", "engine")
+COLUMNS = ("rows", "killed", "equivalent", "waived", "known", "retired", "failed")
+WAIVERS_PER_BLOCK = 2
+
+
+def print_summary(counts):
+    print("%-10s" % "block" + "".join("%11s" % column for column in COLUMNS))
+    for block in BLOCKS:
+        print("%-10s" % block + "".join("%11d" % counts[block][column] for column in COLUMNS))
+
+
 def builds(tree, path):
     file_list, top = top_of(path)
     result = subprocess.run(
@@ -194,12 +218,35 @@ def baseline(command, work, timeout):
         return Outcome("passed", seconds)
 
 
-def run_mutant(mutant, work, timeout):
+def run_mutant(mutant, work, timeout, table):
     with scratch_tree(work) as tree:
         outcome = mutated_run(mutant, tree, work, timeout)
         if outcome.verdict == "survived" and mutant.status.startswith("equivalent"):
-            outcome = proved_run(mutant, tree, work, timeout, outcome)
+            if MITER_NAME.search(mutant.status):
+                outcome = miter_run(mutant, work, timeout, table, outcome)
+            else:
+                outcome = proved_run(mutant, tree, work, timeout, outcome)
         return outcome
+
+
+def miter_run(mutant, work, timeout, table, survived):
+    """Compare the clean RTL with the row applied, in every build of its module.
+
+    The miter applies the row to copies of its own, so it runs from the clean
+    tree."""
+    log = work / "proof.log"
+    command = "%s %s %s --table %s --build-dir %s -j 1" % (
+        shlex.quote(sys.executable), MITER, mutant.ident, shlex.quote(str(table)),
+        shlex.quote(str(work / "miter")))
+    code, seconds = run_test(command, ROOT, log, timeout)
+    seconds += survived.seconds
+    if code is None:
+        return Outcome("proof time-out", seconds, MITER, survived.notes)
+    if code != 0:
+        failures = [text.strip() for text in log_lines(log)
+                    if text.startswith("miter") and " PASS " not in text]
+        return Outcome("proof failed", seconds, (failures or [MITER])[0][:120], survived.notes)
+    return Outcome("equivalent, proved by " + MITER, seconds, notes=survived.notes)
 
 
 def proved_run(mutant, tree, work, timeout, survived):
@@ -256,11 +303,14 @@ def main():
 
     # A row whose line left the RTL stays in the table as a record, and a new
     # draw is added in its place.
-    mutants = read_table(args.table)
-    for mutant in mutants:
+    table = read_table(args.table)
+    counts = {block: dict.fromkeys(COLUMNS, 0) for block in BLOCKS}
+    for mutant in table:
         if mutant.status.startswith("retired"):
             print("%s retired, %s" % (mutant.ident, mutant.status.split(":", 1)[-1].strip()))
-    mutants = [m for m in mutants if not m.status.startswith("retired")]
+            if not args.only:
+                counts[block_of(mutant.file)]["retired"] += 1
+    mutants = [m for m in table if not m.status.startswith("retired")]
     if args.only:
         wanted = set(args.only)
         unknown = wanted - {m.ident for m in mutants}
@@ -291,7 +341,8 @@ def main():
                 if mutant.test != command:
                     continue
                 if clean[command].verdict == "passed":
-                    run = pool.submit(run_mutant, mutant, build / mutant.ident, args.timeout)
+                    run = pool.submit(run_mutant, mutant, build / mutant.ident, args.timeout,
+                                      args.table.resolve())
                     mutant_runs[run] = mutant
                 else:
                     outcomes[mutant.ident] = Outcome("unrun", 0.0,
@@ -313,27 +364,50 @@ def main():
             # A test that tells the two apart contradicts the proof
             ok = False
             verdict = "killed, but equivalent"
-        elif verdict == "killed" or verdict.startswith("equivalent, proved"):
+        elif verdict == "killed":
             ok = True
+            column = "killed"
+        elif verdict.startswith("equivalent, proved"):
+            ok = True
+            column = "equivalent"
         elif verdict == "survived" and mutant.status.startswith("waived"):
             ok = True
             verdict = "survived, waived"
+            column = "waived"
         elif verdict == "survived" and mutant.status.startswith("known"):
             # Listed in dv/known_issues.txt until it gets a test or a proof
             ok = True
             verdict = "survived, known issue"
+            column = "known"
         else:
             ok = False
         passed += ok
         failed += not ok
+        block = counts[block_of(mutant.file)]
+        block["rows"] += 1
+        block["failed" if not ok else column] += 1
         where = "%s:%d" % (mutant.file, mutant.line)
         print("%s %-4s %-20s %6.1f s  %s" % (
             mutant.ident, "ok" if ok else "FAIL", verdict, outcome.seconds, where))
         for text in outcome.notes + ([outcome.detail] if outcome.detail else []):
             print("    " + text)
 
+    for block in BLOCKS:
+        counts[block]["rows"] += counts[block]["retired"]
+    print_summary(counts)
+
+    # The waiver limit holds for the whole table, whichever rows were run
+    too_many = False
+    for block in BLOCKS:
+        waived = [m.ident for m in table
+                  if m.status.startswith("waived") and block_of(m.file) == block]
+        if len(waived) > WAIVERS_PER_BLOCK:
+            too_many = True
+            print("%s has %d waived rows (%s), at most %d are allowed" % (
+                block, len(waived), ", ".join(waived), WAIVERS_PER_BLOCK))
+
     print("%d passed, %d failed" % (passed, failed))
-    return 1 if failed else 0
+    return 1 if failed or too_many else 0
 
 
 if __name__ == "__main__":
