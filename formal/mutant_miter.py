@@ -141,8 +141,11 @@ def instrument(text, side):
     """Give every flop without reset a free first value from an input that the
     other side shares, and hold the reset in the first cycle.
 
-    Returns the module body lines and the names of the added inputs."""
+    Returns the module line, the new body, the added inputs with their widths
+    and the next free port number."""
     lines = text.splitlines()
+    if sum(line.startswith("module ") for line in lines) != 1:
+        raise MiterError("%s is not one flat module" % side)
     start = next(i for i, line in enumerate(lines) if line.startswith("module "))
     stop = max(i for i, line in enumerate(lines) if line == "end")
     body = lines[start + 1:stop]
