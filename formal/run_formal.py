@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run every task of every formal/*.sby file and fail unless all of them pass."""
+"""Run every task of every formal/*.sby file and the mutant miters, and fail unless all of
+them pass."""
 
 import argparse
 import os
@@ -13,6 +14,7 @@ from functools import partial
 from pathlib import Path
 
 import mutant_miter
+from mutant_miter import run_mutants
 
 FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent
@@ -85,8 +87,8 @@ def run_miter(mutant, module, label, params, build):
 def miter_jobs(table):
     """Every equivalent row that names the miter, and the control rows that
     the miter must tell apart from the clean RTL."""
-    rows = [m.ident for m in mutant_miter.run_mutants.read_table(table)
-            if m.status.startswith("equivalent") and mutant_miter.run_mutants.MITER_NAME.search(m.status)]
+    rows = [m.ident for m in run_mutants.read_table(table)
+            if m.status.startswith("equivalent") and run_mutants.MITER_NAME.search(m.status)]
     jobs = []
     for ident in rows + list(mutant_miter.CONTROLS):
         try:
@@ -108,7 +110,7 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "formal"))
     parser.add_argument("--only", help="run the .sby files and miter rows whose name contains this")
     parser.add_argument("-j", type=int, default=min(os.cpu_count() or 2, 8))
-    parser.add_argument("--table", type=Path, default=mutant_miter.run_mutants.TABLE,
+    parser.add_argument("--table", type=Path, default=run_mutants.TABLE,
                         help="mutant table whose equivalent rows the miter proves")
     args = parser.parse_args()
     build = Path(args.build_dir).resolve()
