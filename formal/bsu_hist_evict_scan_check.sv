@@ -63,40 +63,44 @@ module bsu_hist_evict_scan_check
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
-  // Word streams as the accumulator sends them, a discard group as one word
-  logic [ADDR_W:0] stream_bin_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_bin_q <= '0;
-    end else if (word_valid_i) begin
-      stream_bin_q <= word_last_i ? '0 : stream_bin_q + 1'b1;
-    end
-  end
-
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (stream_bin_q != '0) assume (word_valid_i);
-    if (word_valid_i) begin
-      assume (word_first_i == (stream_bin_q == '0));
-      assume (word_last_i == ((stream_bin_q == '0 && word_desc_i.discard) ||
-                              32'(stream_bin_q) == BINS - 1));
-    end
-    if (word_valid_i && word_first_i) assume (scan_ready);
-    if (word_valid_i && !word_desc_i.discard) assume (word_merged_i == '0);
   end
 
-  // Echo limit of a kept group in its register range, as the scan's own a_echo_limit_in_range
-  logic take_stream;
+  // Word streams and echo limits as the engine delivers them
+  // The same rules are asserted on every head of the engine in bsu_hist_evict_top_check.
+  logic            take_stream;
+  logic            words_legal;
+  logic            limit_in_range;
+  logic [ADDR_W:0] stream_bin;
 
   assign take_stream = u_scan.take_stream;
 
+  bsu_hist_evict_feed #(
+      .BINS  (BINS),
+      .ECHOES(ECHOES)
+  ) u_feed (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .scan_ready_i (scan_ready),
+      .word_valid_i (word_valid_i),
+      .word_first_i (word_first_i),
+      .word_last_i  (word_last_i),
+      .word_desc_i  (word_desc_i),
+      .word_merged_i(word_merged_i),
+      .take_stream_i(take_stream),
+      .words_legal_o(words_legal),
+      .limit_legal_o(limit_in_range)
+  );
+
   always_comb begin
-    if (take_stream) begin
-      assume ((word_desc_i.cfg.echo_limit >= ECHO_LIMIT_W'(1))
-              && (word_desc_i.cfg.echo_limit <= ECHO_LIMIT_W'(ECHOES)));
+    if (rst_ni) begin
+      assume (words_legal);
+      assume (limit_in_range);
     end
   end
+
+  assign stream_bin = u_feed.stream_bin_q;
 
   // Lanes
   // The lanes are cut, so their evictions are free apart from the bound that the lane proof
@@ -236,7 +240,7 @@ module bsu_hist_evict_scan_check
       h_evicted_total : assert (group_evicted == prefix_q[GROUP-1]);
       h_since_last : assert (since_last != 3'd0 && since_last <= 3'd6);
       if (in_stream) h_stream_gap : assert (since_last == 3'd6);
-      if (state != STREAM) h_stream_bin : assert (stream_bin_q == '0);
+      if (state != STREAM) h_stream_bin : assert (stream_bin == '0);
       if (state != SEND) h_select_idle : assert (lane_select == '0);
       if (state == STREAM || state == FLUSH || state == DRAIN) begin
         h_kept : assert (!discard && limit_legal);
@@ -253,14 +257,14 @@ module bsu_hist_evict_scan_check
         h_send_legal : assert (limit_legal);
       end
       if (state == STREAM) begin
-        h_stream_step : assert (step_valid && !step_last && stream_bin_q != '0
-                                && 32'(stream_bin_q) <= BINS - 1);
-        h_stream_first : assert (step_first == (stream_bin_q == 1));
-        if (stream_bin_q == 1) begin
+        h_stream_step : assert (step_valid && !step_last && stream_bin != '0
+                                && 32'(stream_bin) <= BINS - 1);
+        h_stream_first : assert (step_first == (stream_bin == 1));
+        if (stream_bin == 1) begin
           h_stream_opens : assert (!in_stream && since_last == 3'd6 && group_evicted == '0
                                    && part_q == '0);
         end else begin
-          h_stream_steps : assert (in_stream && steps0 == 32'(stream_bin_q) - 1
+          h_stream_steps : assert (in_stream && steps0 == 32'(stream_bin) - 1
                                    && g_watch[0].u_watch.window_q == window);
         end
       end
