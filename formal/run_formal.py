@@ -24,6 +24,11 @@ WALL_LIMIT_S = 600
 # start ahead of the rest so that none of them starts last and sets the wall
 # time. A name missing here only changes the order.
 SLOW_TASKS = [
+    "hist_evictions top_default",
+    "hist_evictions top_largest_h2",
+    "hist_evictions top_largest_h3",
+    "hist_evictions top_largest_h1",
+    "hist_evictions top_largest_h0",
     "hist_echo prove_e2",
     "hist_echo prove_e1",
     "egress_pages prove_h2",
@@ -36,6 +41,9 @@ SLOW_TASKS = [
     "commit_fifo prove",
     "egress_pages bmc_data",
     "egress_path cover_reuse",
+    "miter_M62 h4",
+    "hist_restart top_largest",
+    "miter_M62 h3",
 ]
 
 

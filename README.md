@@ -309,7 +309,5 @@ For the histogram engine:
   estimates, so it refuses scenes with three or more cuts close together
   while the output is held low. No scene covers such a run, and no regression
   scene shows a difference in the room rule.
-- Mutants M46, M57 and M64 survive their tests. By reading all three are
-  equivalent at the ports, but none has a proof or a test yet.
 - Raster order per head is checked by an assertion in every simulation; the
   proofs cover the echo stage in a constrained environment only.
