@@ -257,7 +257,9 @@ def proved_run(mutant, tree, work, timeout, survived):
                        "the status names no existing formal/*.sby file", survived.notes)
     proof = match.group(0)
     log = work / "proof.log"
-    command = "%s formal/run_formal.py --only %s --build-dir %s -j 1" % (
+    # Four tasks at a time keep the eviction proof, whose top tasks take two to
+    # four minutes each, well inside the row's wall-clock limit
+    command = "%s formal/run_formal.py --only %s --build-dir %s -j 4" % (
         shlex.quote(sys.executable), match.group(1), shlex.quote(str(work / "proof")))
     code, seconds = run_test(command, tree, log, timeout)
     seconds += survived.seconds

@@ -151,7 +151,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
 | line and branch coverage, every RTL file and in total | at least 90 % each | 99.6 % of lines (3,195 of 3,207) and 99.4 % of branches (1,377 of 1,385) over both blocks; the suppressor's files 99.7 % of lines (2,062 of 2,069) and 99.2 % of branches (882 of 889), each at least 97.0 % of lines and 94.8 % of branches (`bsu_window_former.sv`, whose constant function for the job queue's depth runs only during elaboration and counts as uncovered) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
-| mutants killed by their tests | at most two waived | 32 of 35 killed (M70 to M74 added for the window's job queue), 2 waived with reasons, 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL and replaced by a new draw | `make mutants` |
+| mutants killed by their tests | at most two waived | 35 of 38 killed (M70 to M74 added for the window's job queue, M75 to M77 the faults of the three retired rows on the lines that now do their jobs), 2 waived with reasons (M08, M23), 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
@@ -221,7 +221,7 @@ so they are reported as measured.
 | worst setup slack at 96 MHz, slow corner, default build | at least 0 | +0.678 ns with ideal clocks and no repair; +0.039 ns by the layout estimate | `make synth-hist` |
 | cells of the default build, with 16 two-port SRAM macros (512 x 32) | none set | 216,987 cells (45,225 registers, 2,048 of them live bits of the banks), 6.19 mm2 | `make synth-hist` |
 | line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,133 of 1,138) and 99.8 % of branches (495 of 496) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
-| mutants of the engine's draw killed by their tests | at most two waived | 30 of 35 killed (M40 by the raster-order check added after the draw, M65 to M69 added for the merge of discard groups and the publication of a merged run), 2 waived with reasons (M49, M62), 3 survivors listed as known issues (M46, M57, M64), none of them proved equivalent yet; 1 row retired when its line left the RTL and replaced by a new draw | `make mutants` |
+| mutants of the engine's draw killed by their tests | at most two waived | 31 of 36 killed (M40 by the raster-order check added after the draw, M65 to M69 added for the merge of discard groups and the publication of a merged run, M78 the fault of the retired row M43 on the line that now does its job), 4 proved equivalent (M46 and M62 by a miter against the clean module in every listed build, M57 by `formal/hist_restart.sby`, M64 by `formal/hist_evictions.sby`), 1 waived with its reason (M49); 1 row retired when its line left the RTL | `make mutants` |
 | formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, the merge of discard groups with no seal waiting for the group queue, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks, pixel gap and the publication of a merged run | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
