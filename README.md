@@ -223,6 +223,7 @@ so they are reported as measured.
 | line and branch coverage of every engine file | at least 90 % each | 99.6 % of lines (1,133 of 1,138) and 99.8 % of branches (495 of 496) over the engine's files; every file at least 95.9 % of lines (`bsu_hist_regfile_head.sv`) and 90.0 % of branches (`bsu_sram_2p.sv`, 9 of 10), the packages hold no statement that runs; merged with the suppressor's runs in the same report | `make coverage` |
 | mutants of the engine's draw killed by their tests | at most two waived | 31 of 36 killed (M40 by the raster-order check added after the draw, M65 to M69 added for the merge of discard groups and the publication of a merged run, M78 the fault of the retired row M43 on the line that now does its job), 4 proved equivalent (M46 and M62 by a miter against the clean module in every listed build, M57 by `formal/hist_restart.sby`, M64 by `formal/hist_evictions.sby`), 1 waived with its reason (M49); 1 row retired when its line left the RTL | `make mutants` |
 | formal proofs at small sizes (GROUP 2, BINS 8): hit counting, bank ownership and the hand-back of a discard group's bank, the merge of discard groups with no seal waiting for the group queue, descriptors and group order through the accumulator and the scan, the echo stage's output order, marks, pixel gap and the publication of a merged run | every property, depth stated | 8 tasks pass, every goal unbounded (k-induction or PDR); raster order per head is checked in simulation only | `make formal` |
+| formal proofs at the default and the largest build: statistics counters restart on a zero increment, a group's evictions stay below 2^14 with the scan's word streams and echo limits proved on the engine's top; miters of the mutants proved equivalent, with two killed rows as controls | every property, depth stated | 45 tasks pass: 11 restart and 16 eviction tasks (6 of them covers), every goal unbounded (PDR or k-induction), and 18 miter builds (9 proved equal, 9 of the control rows found different); the eviction proof's parts are joined by an argument, not by a tool | `make formal` |
 
 The quality figures come from the reference model, which matches the RTL bit
 for bit on every regression scene. The engine has not been laid out yet, and
@@ -240,13 +241,13 @@ states: the rate rule for narrower frames or the burst limit of the head
 timing model.
 
 For this landing, `make -k ci` ran on a clean clone of its code with an empty
-home folder in 70 minutes on this eight-core machine, with both blocks in every
-target. Lint, test, elab, coverage and formal (61 tasks) passed. The mutants
-step was stopped by the system when its runner read one row's 13 GB log whole
-and ran out of memory. The runner now reads logs a line at a time, and
-`make mutants` then ran on a clean clone and passed (70 active rows). After
-that, only documents and a shared model-test helper changed, and the model
-tests that use the helper pass.
+home folder in 51 minutes on this eight-core machine, with both blocks in every
+target. Lint, test, elab, coverage, formal (106 tasks) and mutants (74 active
+rows, with the counts per block) passed. In that run the proof of mutant M64
+took 808 of the row's 900 seconds with its tasks one at a time, so the mutant
+runner now runs a named proof's tasks four at a time, and rows M32, M57 and
+M64 were run again with it (`run_mutants.py --only`). Only documents changed
+besides.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
