@@ -246,8 +246,8 @@ target. Lint, test, elab, coverage, formal (106 tasks) and mutants (74 active
 rows, with the counts per block) passed. In that run the proof of mutant M64
 took 808 of the row's 900 seconds with its tasks one at a time, so the mutant
 runner now runs a named proof's tasks four at a time, and rows M32, M57 and
-M64 were run again with it (`run_mutants.py --only`). Only documents changed
-besides.
+M64 were run again with it (`run_mutants.py --only`) and passed, M64 in 257
+seconds. Only documents changed besides.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
