@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import functools
 import os
 import re
 import shlex
@@ -126,6 +127,7 @@ def top_of(path):
     return TOPS[0]
 
 
+@functools.lru_cache(maxsize=None)
 def listed(file_list):
     return set((ROOT / file_list).read_text().split())
 
