@@ -98,7 +98,8 @@ def run(command, cwd, log, limit):
         try:
             return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
-            # SIGTERM first, so that sby can stop its solvers
+            # SIGTERM lets sby stop its solvers, which run in process groups of
+            # their own and would outlive a SIGKILL.
             process.terminate()
             try:
                 process.wait(timeout=30)

@@ -5,8 +5,6 @@ them pass."""
 import argparse
 import os
 import re
-import signal
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -62,26 +60,15 @@ def sby_tasks(sby):
 def run_task(sby, task, build):
     workdir = build / f"{sby.stem}_{task}"
     log = build / f"{sby.stem}_{task}.log"
+    log.write_text("")
     start = time.time()
-    with open(log, "w") as handle:
-        process = subprocess.Popen(["sby", "-f", "-d", str(workdir), sby.name, task],
-                                   cwd=FORMAL_DIR, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=WALL_LIMIT_S)
-            status_file = workdir / "status"
-            status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        except subprocess.TimeoutExpired:
-            # SIGTERM lets sby stop its solvers, which run in process groups of
-            # their own and would outlive a SIGKILL.
-            process.terminate()
-            try:
-                process.wait(timeout=30)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            handle.write(f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n")
-            status = "TIMEOUT"
+    code = mutant_miter.run(["sby", "-f", "-d", str(workdir), sby.name, task], FORMAL_DIR, log,
+                            WALL_LIMIT_S)
+    status_file = workdir / "status"
+    if code is None:
+        status = "TIMEOUT"
+    else:
+        status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     return sby.stem, task, status, time.time() - start, log, status == "PASS"
 
 
