@@ -1,8 +1,9 @@
 // Configuration commit checks of one head, for simulation only.
 // We note the committed set at every accepted frame start and follow each frame
 // through the pixel FIFO into the former. The classifier must see that set for
-// every beat of the frame, and the frame bank of its parity must hold it from
-// the frame's first job or last line until its token has left the scorer.
+// every beat of the frame, the former's frame-start copy must take it, and the
+// frame bank of its parity must hold it from the frame's first job or last line
+// until its token has left the scorer.
 
 `include "bsu_assert.svh"
 
@@ -51,6 +52,8 @@ module bsu_commit_check
     // Only the entry's kind and frame flags matter here.
     input pixel_hdr_t pix_hdr_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic       start_load_i,
+    input logic       start_parity_i,
     input logic       bank_load_i,
     input logic       bank_load_parity_i,
 
@@ -194,6 +197,7 @@ module bsu_commit_check
   logic                               job_ok;
   logic                               token_ok;
   logic                               start_ok;
+  logic                               load_ok;
   logic                               share_ok;
   logic                               end_ok;
 
@@ -285,7 +289,7 @@ module bsu_commit_check
     if (frame_start) begin
       frame_d[frame_tail_d] = '{
           has_bank: 1'b1,
-          parity: bank_load_parity_i,
+          parity: start_parity_i,
           live: 1'b0,
           work: 1'b0,
           token_seen: 1'b0,
@@ -345,7 +349,14 @@ module bsu_commit_check
     token_ok = (frame_count_q != '0) && (eof_i.had_work == head.work) &&
                (!head.has_bank || (eof_i.parity == head.parity));
 
-    start_ok = !frame_start || (bank_load_i && (start_count_q >= (START_W + 1)'(starts_taken)));
+    start_ok = (frame_start == start_load_i) &&
+               (!frame_start || (start_count_q >= (START_W + 1)'(starts_taken)));
+
+    // A bank is loaded for the newest frame, before it goes live, into a bank
+    // that no live frame holds.
+    load_ok = !bank_load_i || ((frame_count_q != '0) && tail.has_bank && !tail.live &&
+                               (bank_load_parity_i == tail.parity) &&
+                               (use_q[bank_load_parity_i] == '0));
 
     share_ok = 1'b1;
     if (job_seen && !head.live) share_ok &= (use_q[head.parity] == '0);
@@ -364,7 +375,8 @@ module bsu_commit_check
       clk_i, rst_ni)
 
   // Frames from the FIFO into the former
-  `BSU_ASSERT(a_start_loads_bank, start_ok, clk_i, rst_ni)
+  `BSU_ASSERT(a_start_takes_copy, start_ok, clk_i, rst_ni)
+  `BSU_ASSERT(a_bank_load_of_frame, load_ok, clk_i, rst_ni)
   `BSU_ASSERT(a_lost_start_known, !lost_start || (start_count_q != '0), clk_i, rst_ni)
   `BSU_ASSERT(a_job_parity_of_frame, job_seen |-> job_ok, clk_i, rst_ni)
   `BSU_ASSERT(a_job_bank_of_frame,

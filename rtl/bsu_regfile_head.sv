@@ -1,8 +1,9 @@
 // Register bank of one head: live controls, configuration, frame banks, counters.
 // Software writes the shadow set and sets ARM. On each accepted frame start the
 // ingress pulses commit_i, and if ARM is set we copy the whole shadow into the
-// committed set. The window former later loads a frame bank from the committed
-// set, so every stage after the classifier reads values that belong to its frame.
+// committed set. The window former copies the committed set aside as it takes the
+// frame-start pixel and later loads a frame bank from that copy, so every stage
+// after the classifier reads values that belong to its frame.
 
 `include "bsu_assert.svh"
 
@@ -35,6 +36,8 @@ module bsu_regfile_head
     input  logic             commit_i,
     output geom_t            geom_next_o,
     output class_cfg_t       class_cfg_o,
+    input  logic             start_load_i,
+    output geom_t            start_geom_o,
     input  logic             bank_load_i,
     input  logic             bank_load_parity_i,
     output bank_cfg_t  [1:0] bank_o,
@@ -150,6 +153,7 @@ module bsu_regfile_head
   bank_cfg_t shadow_bank_q;
   class_cfg_t committed_class_q;
   bank_cfg_t committed_bank_q;
+  bank_cfg_t start_bank_q;
   bank_cfg_t [1:0] bank_q;
   logic commit_take;
 
@@ -320,13 +324,25 @@ module bsu_regfile_head
     end
   end
 
+  // Frame-start copy
+  // The former may take a frame's first pixels before a bank is free for it, and
+  // the ingress can commit the next frame's set meanwhile, so the bank loads from
+  // this copy rather than from the committed set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_bank_q <= RESET_BANK;
+    end else if (start_load_i) begin
+      start_bank_q <= committed_bank_q;
+    end
+  end
+
   // Frame banks
   for (genvar p = 0; p < 2; p++) begin : g_bank
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_q[p] <= RESET_BANK;
       end else if (bank_load_i && (bank_load_parity_i == 1'(p))) begin
-        bank_q[p] <= committed_bank_q;
+        bank_q[p] <= start_bank_q;
       end
     end
   end
@@ -334,6 +350,7 @@ module bsu_regfile_head
   assign ctrl_o = ctrl_q;
   assign geom_next_o = arm_q ? shadow_bank_q.geom : committed_bank_q.geom;
   assign class_cfg_o = committed_class_q;
+  assign start_geom_o = start_bank_q.geom;
   assign bank_o = bank_q;
 
   // Drop total
@@ -418,6 +435,7 @@ module bsu_regfile_head
                        $past({shadow_class_q, shadow_bank_q})),
       clk_i, rst_ni)
   `BSU_ASSERT(a_arm_clears, (commit_take && !arm_set) |=> !arm_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_start_only_on_load, !$stable(start_bank_q) |-> $past(start_load_i), clk_i, rst_ni)
   `BSU_ASSERT(a_bank_only_on_load, !$stable(bank_q) |-> $past(bank_load_i), clk_i, rst_ni)
   `BSU_ASSERT(a_err_cause_valid, err_valid_i |-> (err_cause_i != CAUSE_NONE), clk_i, rst_ni)
 

@@ -84,6 +84,8 @@ module bsu_top
   logic         [NUM_HEADS-1:0]                            commit;
   geom_t        [NUM_HEADS-1:0]                            geom_next;
   class_cfg_t   [NUM_HEADS-1:0]                            class_cfg;
+  logic         [NUM_HEADS-1:0]                            start_load;
+  geom_t        [NUM_HEADS-1:0]                            start_geom;
   logic         [NUM_HEADS-1:0]                            bank_load;
   logic         [NUM_HEADS-1:0]                            bank_load_parity;
   bank_cfg_t    [NUM_HEADS-1:0][           1:0]            bank_cfg;
@@ -207,6 +209,8 @@ module bsu_top
         .ls_rvalid_i       (ls_rvalid[h]),
         .ls_rdata_i        (ls_rdata[h]),
         .bank_i            (bank_cfg[h]),
+        .start_load_o      (start_load[h]),
+        .start_geom_i      (start_geom[h]),
         .bank_load_o       (bank_load[h]),
         .bank_load_parity_o(bank_load_parity[h]),
         .final_valid_o     (final_valid[h]),
@@ -252,6 +256,8 @@ module bsu_top
         .pix_valid_i       (pix_valid),
         .pix_ready_i       (pix_ready),
         .pix_hdr_i         (pix_hdr),
+        .start_load_i      (start_load[h]),
+        .start_parity_i    (!u_former.parity_q),
         .bank_load_i       (bank_load[h]),
         .bank_load_parity_i(bank_load_parity[h]),
         .final_valid_i     (final_valid[h]),
@@ -383,6 +389,8 @@ module bsu_top
       .commit_i          (commit),
       .geom_next_o       (geom_next),
       .class_cfg_o       (class_cfg),
+      .start_load_i      (start_load),
+      .start_geom_o      (start_geom),
       .bank_load_i       (bank_load),
       .bank_load_parity_i(bank_load_parity),
       .bank_o            (bank_cfg),

@@ -3,8 +3,9 @@
 // the slots that two ring pointers name, and the words read reach bsu_window_regs
 // in issue order through a short step queue. After a frame's last line
 // bsu_window_flush sweeps the line store R more times, and the next frame's first
-// R rows are written behind the sweeps. An abort that meets a flush waits in
-// bsu_window_park until the flush's own marker is queued.
+// R rows are written behind the sweeps. A frame's first rows also stream in before
+// its frame bank is free, and only row R waits for the bank. An abort that meets a
+// flush waits in bsu_window_park until the flush's own marker is queued.
 
 `include "bsu_assert.svh"
 
@@ -42,6 +43,8 @@ module bsu_window_former
 
     // Frame banks
     input  bank_cfg_t [1:0] bank_i,
+    output logic            start_load_o,
+    input  geom_t           start_geom_i,
     output logic            bank_load_o,
     output logic            bank_load_parity_o,
 
@@ -173,6 +176,7 @@ module bsu_window_former
   logic                       abort_done_q;
   logic                       read_done_q;
   logic      [           1:0] busy_q;
+  logic                       load_pending_q;
 
   // Pixel written last cycle, for the statistics and the flush steps
   logic                       stat_valid_q;
@@ -256,7 +260,7 @@ module bsu_window_former
   logic                       close_valid;
   logic                       close_parity;
 
-  assign geom = bank_i[parity_q].geom;
+  assign geom = load_pending_q ? start_geom_i : bank_i[parity_q].geom;
   assign queue_room = (32'(count_q) < STEP_DEPTH);
   assign queue_room_after = queue_room || step_pop;
   assign queue_room_next = (32'(count_q) + 1 < STEP_DEPTH + 32'(step_pop));
@@ -272,9 +276,9 @@ module bsu_window_former
 
   always_comb begin
     if (pix_hdr_i.frame_start) begin
-      pixel_go = swept && !busy_q[!parity_q];
+      pixel_go = swept;
     end else if (center_row) begin
-      pixel_go = !flush_q && !late_q && (read_done_q || queue_room);
+      pixel_go = !flush_q && !late_q && !load_pending_q && (read_done_q || queue_room);
     end else begin
       pixel_go = swept;
     end
@@ -302,8 +306,7 @@ module bsu_window_former
                                       (pixel_pending && (center_row || !swept)));
 
   assign pix_ready_o = pix_write_gnt || (abort_go && !pix_hdr_i.pixel_valid);
-  assign bank_load_o = pix_write_gnt && pix_hdr_i.frame_start;
-  assign bank_load_parity_o = !parity_q;
+  assign start_load_o = pix_write_gnt && pix_hdr_i.frame_start;
 
   // Entry progress
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,6 +395,23 @@ module bsu_window_former
 
   assign echoes_in_d  = (stat_start_q ? '0 : echoes_in_q) + STAT_W'(stat_echoes_q);
   assign sat_pixels_d = (stat_start_q ? '0 : sat_pixels_q) + STAT_W'(stat_sat_q);
+
+  // Bank load. The frame-start pixel only takes a copy of the committed set, and
+  // the bank of the new parity is loaded from it once the frame that used that
+  // bank has left the scorer. An abort before row R gives the parity back, and
+  // its load is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_pending_q <= 1'b0;
+    end else if (start_load_o) begin
+      load_pending_q <= 1'b1;
+    end else if (bank_load_o || (abort_go && in_frame_q && !row_r_seen_q)) begin
+      load_pending_q <= 1'b0;
+    end
+  end
+
+  assign bank_load_o = load_pending_q && !busy_q[parity_q];
+  assign bank_load_parity_o = parity_q;
 
   // Banks in use. A parity stays busy from the first job-bearing row of its
   // frame until that frame's token has left the scorer, or until the frame
@@ -719,6 +739,9 @@ module bsu_window_former
 
   // Frames
   `BSU_ASSERT(a_flush_setup, stat_end_q |-> !pix_write_gnt, clk_i, rst_ni)
+  `BSU_ASSERT(a_start_unloaded, start_load_o |-> !load_pending_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_center_loaded, (pix_write_gnt && center_row) |-> !load_pending_q, clk_i, rst_ni)
+  `BSU_ASSERT(a_pending_in_frame, load_pending_q |-> (in_frame_q && !row_r_seen_q), clk_i, rst_ni)
   `BSU_ASSERT(a_bank_free, bank_load_o |-> !busy_q[bank_load_parity_o], clk_i, rst_ni)
   `BSU_ASSERT(a_done_busy, (eof_done_i && eof_done_work_i) |-> busy_q[eof_done_parity_i], clk_i,
               rst_ni)
@@ -729,8 +752,8 @@ module bsu_window_former
   `BSU_COVER(c_abort_waits_park, abort_park && late_q, clk_i, rst_ni)
   `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
   `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
-  `BSU_COVER(c_bank_wait, pixel_pending && pix_hdr_i.frame_start && busy_q[!parity_q], clk_i,
-             rst_ni)
+  `BSU_COVER(c_bank_wait, start_load_o && busy_q[!parity_q], clk_i, rst_ni)
+  `BSU_COVER(c_center_waits_bank, pixel_pending && center_row && load_pending_q, clk_i, rst_ni)
 
 `ifndef BSU_ASSERTIONS_OFF
   // Frame parities in order, from frame start to the window's close of that
@@ -750,8 +773,8 @@ module bsu_window_former
   logic                     parity_ok;
 
   // An abort of a frame whose first pixel never arrived opens and shuts it at once.
-  assign frame_open = bank_load_o || (abort_go && !in_frame_q);
-  assign frame_open_parity = bank_load_o ? bank_load_parity_o : !parity_q;
+  assign frame_open = start_load_o || (abort_go && !in_frame_q);
+  assign frame_open_parity = !parity_q;
   assign frame_shut = step_pop && (step_q[head_q].kind != STEP_COLUMN);
   assign parity_ok = (frame_count != '0) && (final_job_o.parity == frame_parity[frame_head]) &&
                      (early_job_o.parity == frame_parity[frame_head]);
