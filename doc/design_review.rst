@@ -345,11 +345,10 @@ case at the ports, confirmed in simulation before its fix.
        about 21, so the pixel FIFO overflowed at any steady load. Two heads at
        P = 4 overflowed with 8 three-echo pixels at 25 % of the engine.
      - frame lost
-     - The window's job queue of RR-12 and RR-13 raises what a head holds to
-       27.4 pixel intervals of work at one head for a burst in one row, and
-       22.6 when it repeats in the rows below. Absorbing any 8-pixel burst
-       would take 48 (one head, P = 2 and four echoes). The specification
-       states the limit that the design keeps, per head count.
+     - The window's job queue of RR-12 and RR-13 raises what a head holds.
+       Absorbing any 8-pixel burst would take 48 pixel intervals of work (one
+       head, P = 2 and four echoes). The specification's burst table states
+       the limit that the design keeps, per head count.
      - Scenes ``burst_echoes_*`` at one to four heads, the failing ones listed
        as known issues.
    * - RR-12

@@ -496,14 +496,14 @@ window positions with work (8 entries at one and three heads, 7 at two and 10 at
 four). 8 pixels of n echoes in a row are absorbed while
 ``8 x n x PHASES <= K x P``, with P the pixel interval of the row R rows below
 them. K depends on whether the burst repeats at the same columns in the R rows
-below it, and with more than one head also on the steady load of all heads. The
-table holds for steady loads of up to 75 % of the engine. It gives, for the
-``burst_echoes`` scenes of ``make test``, the largest ``8 x n x PHASES / P``
-that is absorbed, like every smaller value, at every steady load run for it (25
-to 75 %), with one head bursting while the others keep the steady load, and the
-smallest that overflows at one of them. Above 75 % no K is given, and the
-general rule covers only bursts whose echoes keep to the average of the stretch
-around them.
+below it, and with more than one head also on the steady load of all heads.
+The table holds at any P for steady loads of up to 75 % of the engine, with one
+head bursting while the others keep the steady load. Its overflow columns give
+the smallest ``8 x n x PHASES / P`` seen to overflow in simulation at one of
+those loads. The queues count entries, not cycles, so ``K x P`` alone does not
+decide whether a burst fits, and a burst can be absorbed above K at one P and
+overflow at another. Above 75 % no K is given, and the general rule covers only
+bursts whose echoes keep to the average of the stretch around them.
 
 .. list-table::
    :header-rows: 1
@@ -514,13 +514,13 @@ around them.
      - K, burst in R + 1 rows
      - overflows from
    * - 1
+     - 22.6
      - 27.4
-     - 28.8
      - 22.6
      - 24
    * - 2
+     - 12
      - 16
-     - 18
      - 14.4
      - 16
    * - 3
@@ -534,10 +534,11 @@ around them.
      - 12
      - none of the runs (up to 12)
 
-For example, at one head 8 four-echo pixels in one row at R = 2 are absorbed
-when the row below them comes at P = 3.5 and overflow at P = 2.5 when the head
-needs 60 % of the engine, and at two heads 8 three-echo pixels in one row are
-absorbed at P = 5 and overflow at P = 4 when the heads need 75 %. A filling
+For example, at one head and R = 2, 8 three-echo pixels in one row (72 engine
+cycles) keep the limit when the row below them comes at ``P >= 72 / 22.6 =
+3.19``. At a steady load of 75 % the same burst overflowed at P = 2.63
+(K = 27.4), and at two heads, both at 75 %, at P = 4.5 (K = 16), in runs
+outside ``make test``. A filling
 FIFO cuts the other heads' early turns short (see Scheduling and wait bounds),
 which keeps a steady head served beside a bursty one.
 

@@ -272,13 +272,13 @@ weakness, one line each with its reason. The main ones:
   back-pressures the window former.
 - A burst of 8 pixels with more echoes than the pixels around it overflows the
   pixel FIFO once its centers need more engine cycles than the head can hold
-  while the row that releases them arrives: 27.4 of that row's pixel
-  intervals at one head (`8 x n x PHASES <= 27.4 x P`), 22.6 when the burst
-  repeats in the rows below, and between 12 and 16 at two to four heads, lower
-  at higher steady loads. The specification states these limits in a table for
-  steady loads up to 75 % of the engine, and the `burst_echoes_*` scenes beyond
-  them stay listed because they expect no overflow. The scenes burst on one
-  head at a time, and none runs above 75 %.
+  while the row that releases them arrives (`8 x n x PHASES <= K x P`, with P
+  the interval of that row). K depends on the head count, on whether the burst
+  repeats in the rows below and on the steady load, and the burst table of the
+  head timing model in `doc/interface.rst` gives it for steady loads up to
+  75 % of the engine. The `burst_echoes_*` scenes that overflow stay listed
+  because they expect no overflow. The scenes burst on one head at a time, and
+  none runs above 75 %.
 - Flushed centers count where they are released, about one per cycle behind a
   much narrower frame, and their bursts have a limit of their own (K = 22.6 at
   one head down to 9.6 at four). The window's job queue is sized for runs at
