@@ -131,8 +131,8 @@ slots and statistics from it.
      - Contents
    * - ``bsu_window_former``
      - pixel FIFO handshake, frame parity and ring pointers, frame statistics,
-       busy bits of the two banks, line-store port, step queue (four entries,
-       eight with one head)
+       busy bits of the two banks and the pending bank load, line-store port,
+       step queue (four entries, eight with one head)
    * - ``bsu_window_flush``
      - flush state and sweep counters, line-time measure and pace credits,
        step-balance DDA, flush statistics, the ``swept`` test and the slot
@@ -220,12 +220,22 @@ Configuration
 Software writes a head's shadow registers and then sets its arm bit. At the
 head's next frame start the shadow is copied whole into the committed set. The
 classifier takes its fields from the committed set as the frame-start beat
-passes it. When the former pops the frame-start pixel, it copies the committed
-set into the frame bank of that frame's parity, after waiting for the last frame
-that worked with that bank to leave the scorer. Everything downstream reads the
-bank named by the parity that travels with each job, so a pixel is never
-processed with values from two commits. A frame aborted before its row R issued
-no work and gives its bank back, so an early truncation never costs a frame.
+passes it. When the former pops the frame-start pixel, the register file copies
+the committed set into the head's frame-start copy. The former loads the frame
+bank of the new frame's parity from that copy as soon as the last frame that
+worked with that bank has left the scorer, and holds the frame's first pixel
+in row R until then. Everything downstream reads the bank named by the parity
+that travels with each job, so a pixel is never processed with values from two
+commits.
+
+The copy lets a frame start right behind a frame that was cut just after its
+row R began. Both banks are then still held, the cut frame's by its own work
+and the one before it until its token has followed the last flushed jobs
+through the scorer. A frame-start pixel that waited for a bank would hold the
+pixel FIFO for that time, more than eight pixels at P = 2, while row R of the
+new frame comes at least 16 pixels later. A frame aborted before its row R issued no work and
+gives its parity back with its pending load, so an early truncation never
+costs a frame.
 
 Errors
 ------
