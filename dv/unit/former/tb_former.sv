@@ -7,7 +7,7 @@ module tb_former;
   parameter int unsigned MAX_COLS = 64;
   parameter int unsigned ECHOES = 3;
   parameter int unsigned KERNEL_RADIUS = 2;
-  parameter int unsigned FRAMES = 40;
+  parameter int unsigned FRAMES = 47;
   parameter int unsigned SEED = 1;
 
   localparam int unsigned R = KERNEL_RADIUS;
@@ -22,6 +22,18 @@ module tb_former;
   // Runs of one-echo centers in the flushed rows of frame 14 at one head
   localparam int BURST_START = 16;
   localparam int BURST_EVERY = 48;
+  // Frame starts behind busy banks, in the last seven frames
+  localparam int LOAD_FULL = FRAMES - 7;
+  localparam int LOAD_CUT = FRAMES - 6;
+  localparam int LOAD_DROP = FRAMES - 5;
+  localparam int LOAD_START = FRAMES - 4;
+  localparam int DROP_FULL = FRAMES - 3;
+  localparam int DROP_CUT = FRAMES - 2;
+  localparam int DROP_REWIND = FRAMES - 1;
+  // Cycles that row R of LOAD_START waits at the FIFO output before the scorer
+  // lets the token of LOAD_FULL go
+  localparam int LOAD_HOLD = 40;
+  localparam int LOAD_HOLD_LIMIT = 20000;
 
   typedef center_word_t [ECHOES-1:0] centers_t;
 
@@ -130,6 +142,7 @@ module tb_former;
     geom_t       start_geom      [     $];
     int          start_frame     [     $];
     logic        start_parity    [     $];
+    int          token_order     [     $];
     geom_t       frame_geom      [FRAMES];
     logic        frame_parity    [FRAMES];
     int unsigned rng;
@@ -163,6 +176,11 @@ module tb_former;
     bit          rule_now;
     int          rule_stalls;
     int          rule_entries;
+    int          load_drop_index;
+    int          drop_abort_index;
+    logic        drop_cut_live;
+    int          load_start_index;
+    int          load_row_r_index;
 
     function automatic int unsigned rand_int(input int unsigned range);
       rng ^= rng << 13;
@@ -221,9 +239,10 @@ module tb_former;
         // rows while the flush before it runs. The scheduler holds the token of
         // frame 1 until frame 3 has passed row R, so the truncated frame closes
         // after a frame on the same bank has started work. Frames 4 and 5 are
-        // complete, and the token of frame 4 is slow to leave the scorer, so frame
-        // 6 has to wait for its bank. Frames 6 to 8 are complete, and the last
-        // lines of 6 and 7 come slowly, followed by silence and by a fast frame.
+        // complete, and the token of frame 4 is slow to leave the scorer, so row
+        // R of frame 6 has to wait for its bank load. Frames 6 to 8 are complete,
+        // and the last lines of 6 and 7 come slowly, followed by silence and by a
+        // fast frame.
         // Frame 9 never gets a pixel. Frames 10 to 13 follow each other without
         // blanking at a steady rate, each narrower, wider and as wide as the
         // one before. Frame 15 is 16 columns wide and follows frame 14, up to
@@ -232,9 +251,20 @@ module tb_former;
         // Frames 16 to 23 are 16 columns wide and come at 2 x NUM_HEADS cycles
         // per pixel without blanking. Frames 17 and 18 are cut by the next frame
         // start after two pixels each, so two aborts meet the flush of frame 16.
-        // None of them may find the pixel FIFO full.
+        // None of them may find the pixel FIFO full. The last seven frames put
+        // frame starts behind busy banks. LOAD_FULL is complete, LOAD_CUT is
+        // aborted after the first pixel of its row R, and LOAD_DROP and
+        // LOAD_START follow at once while the scorer holds the token of
+        // LOAD_FULL, so both banks are busy. LOAD_DROP is aborted after its row
+        // 0, which drops its load. DROP_FULL, DROP_CUT and DROP_REWIND repeat the
+        // first three, but the scorer takes the token of DROP_FULL and holds back
+        // its done. DROP_CUT has no work and gives its bank back as its window
+        // closes, so a load that DROP_REWIND failed to drop would find a free bank.
         if (f <= 1 || (f >= 3 && f <= 8) || (f >= 10 && f <= 23)) fate = 0;
-        if (f == 2) fate = 6;
+        if (f == LOAD_FULL || f == LOAD_START || f == DROP_FULL) fate = 0;
+        if (f == 2 || f == LOAD_CUT || f == LOAD_DROP || f == DROP_CUT || f == DROP_REWIND) begin
+          fate = 6;
+        end
         if (f == 17 || f == 18) fate = 7;
         rule_now = (f >= 16 && f <= 23);
         if (f == 9) fate = 9;
@@ -251,7 +281,7 @@ module tb_former;
           pace_mode[f] = 2;
         end else if (f == 6) begin
           pace_mode[f] = 1;
-        end else if (f > 5 && (f < 13 || f > 23) && fate < 6 && f + 1 < FRAMES) begin
+        end else if (f > 5 && (f < 13 || f > 23) && fate < 6 && f + 1 < LOAD_FULL) begin
           if (rand_int(4) == 0) pace_mode[f] = 1 + int'(rand_int(2));
         end
 
@@ -263,6 +293,7 @@ module tb_former;
           token.started = 1'b0;
           token.cause   = cause_e'(3'(1 + rand_int(3)));
           tokens.push_back(token);
+          token_order.push_back(f);
           push(abort_entry(token.cause),
                (pace_from == 1) ? 2 * int'(R) * 40 * 24 + 400 : int'(rand_int(4)));
           continue;
@@ -271,6 +302,10 @@ module tb_former;
         accepted = rows * cols;
         if (f == 2) begin
           accepted = 1 + int'(rand_int(R * cols - 1));
+        end else if (f == LOAD_CUT || f == DROP_CUT) begin
+          accepted = R * cols + 1;
+        end else if (f == LOAD_DROP || f == DROP_REWIND) begin
+          accepted = cols;
         end else if (f == 17 || f == 18) begin
           accepted = 2;
         end else if (fate >= 6) begin
@@ -364,6 +399,9 @@ module tb_former;
           entry.echoes          = echoes[r][c];
           if (rule_now) begin
             gap = 2 * NUM_HEADS;
+          end else if (f == LOAD_DROP || f == DROP_REWIND ||
+                       (f == LOAD_START && i <= R * cols)) begin
+            gap = 1;
           end else if (pace_mode[f] == 4) begin
             gap = 2 * NUM_HEADS;
             if (r == rows - 1 && c == 0) last_line_first[f] = entries.size();
@@ -400,6 +438,9 @@ module tb_former;
           if (pace_from >= 2 && i == 0) next_start[f-1] = entries.size();
           if (pace_from >= 2 && i == R * cols) next_row_r[f-1] = entries.size();
           if (f == 3 && i == R * cols) hold_index = entries.size();
+          if (f == LOAD_DROP && i == 0) load_drop_index = entries.size();
+          if (f == LOAD_START && i == 0) load_start_index = entries.size();
+          if (f == LOAD_START && i == R * cols) load_row_r_index = entries.size();
           push(entry, gap);
           token.echoes_in += STAT_W'(echo_count(echoes[r][c]));
           token.sat_pixels += STAT_W'(sums[r][c].present);
@@ -460,15 +501,17 @@ module tb_former;
           // Parity and slots go back when no pixel of row R was accepted.
           if (accepted <= R * cols) parity = !parity;
           token.drop_abort = token.echoes_in - STAT_W'(scored_echoes);
-          if (f + 1 < FRAMES && (f == 17 || f == 18 || rand_int(2) == 0)) begin
+          if (f < LOAD_CUT && (f == 17 || f == 18 || rand_int(2) == 0)) begin
             token.cause = CAUSE_TRUNCATED;
             merge_abort = 1'b1;
           end else begin
             token.cause = cause_e'(3'(1 + rand_int(3)));
-            push(abort_entry(token.cause), int'(rand_int(rate)));
+            push(abort_entry(token.cause), (f >= LOAD_CUT) ? 1 : int'(rand_int(rate)));
+            if (f == DROP_REWIND) drop_abort_index = entries.size() - 1;
           end
         end
         tokens.push_back(token);
+        token_order.push_back(f);
         pace_next = pace_mode[f];
       end
       if (merge_abort) push(abort_entry(CAUSE_TRUNCATED), 0);
@@ -479,6 +522,8 @@ module tb_former;
     logic                             pix_ready;
     entry_t                           pix_head;
     bank_cfg_t [      1:0]            bank;
+    logic                             start_load;
+    geom_t                            copy_geom;
     logic                             bank_load;
     logic                             bank_load_parity;
     logic                             final_valid;
@@ -521,6 +566,8 @@ module tb_former;
         .ls_rvalid_i       (ls_rvalid[h]),
         .ls_rdata_i        (ls_rdata[h]),
         .bank_i            (bank),
+        .start_load_o      (start_load),
+        .start_geom_i      (copy_geom),
         .bank_load_o       (bank_load),
         .bank_load_parity_o(bank_load_parity),
         .final_valid_o     (final_valid),
@@ -561,8 +608,10 @@ module tb_former;
             cycle >= last_push + entry_gap[next_entry]) begin
           if (fifo.size() >= FIFO_DEPTH) rule_stalls++;
         end
+        // The abort of DROP_REWIND waits until DROP_CUT has given its bank back
         if (next_entry < entries.size() && fifo.size() < FIFO_DEPTH &&
-            cycle >= last_push + entry_gap[next_entry]) begin
+            cycle >= last_push + entry_gap[next_entry] &&
+            !(next_entry == drop_abort_index && drop_cut_live)) begin
           fifo.push_back(entries[next_entry]);
           rule_entries += int'(rule_entry[next_entry]);
           next_entry++;
@@ -573,22 +622,158 @@ module tb_former;
       pix_head  <= (fifo.size() != 0) ? fifo[0] : '0;
     end
 
-    // Frame banks, loaded from the geometry of each frame start in order
+    // Register file: a frame-start copy taken at each frame-start pop, and a
+    // frame bank loaded from the copy. A frame holds its bank from its first
+    // center-row pop until its token is done, or until the token is shown when
+    // the frame had no work, because the window closes such a frame a cycle
+    // before it shows the token.
+    int   copy_frame;
+    logic copy_parity;
+    bit   copy_loaded;
+    bit   copy_dropped;
+    int   live_frame      [2];
+    bit   frame_live      [FRAMES];
+    int   tokens_shown;
+    bit   token_shown;
+    int   dones_seen;
+    int   pop_count;
+    int   entry_wait;
+    int   load_drop_wait;
+    bit   drop_seen;
+    bit   drop_pending;
+    bit   drop_held;
+    bit   drop_other_free;
+    bit   load_drop_both_live;
+    bit   load_dropped;
+    int   load_start_wait;
+    int   load_row_r_wait;
+    int   load_hold_cycles;
+    int   load_cycle;
+    bit   load_both_live;
+    int   dropped_loads;
+
+    function automatic void release_bank(input int f);
+      if (f >= 0 && f < FRAMES && frame_live[f]) begin
+        frame_live[f] = 1'b0;
+        if (live_frame[frame_parity[f]] == f) live_frame[frame_parity[f]] = -1;
+      end
+    endfunction
+
     always @(posedge clk) begin
-      if (rst_n && bank_load) begin
-        if (start_frame.size() == 0) begin
-          $error("head %0d: bank load without a frame start", h);
-          errors++;
-        end else begin
-          automatic int   f = start_frame.pop_front();
-          automatic logic expect_parity = start_parity.pop_front();
-          bank[bank_load_parity].geom <= start_geom.pop_front();
-          frame_parity[f] = bank_load_parity;
-          if (bank_load_parity !== expect_parity) begin
-            $error("head %0d: frame %0d loads bank %0d, expected %0d", h, f, bank_load_parity,
-                   expect_parity);
-            errors++;
+      if (rst_n) begin
+        automatic bit popped = pix_valid && pix_ready;
+        automatic bit start_pop = popped && pix_head.hdr.pixel_valid && pix_head.hdr.frame_start;
+        automatic bit abort_taken = pix_valid && pix_head.hdr.abort_valid &&
+            pix_head.hdr.pixel_valid && u_former.abort_go;
+
+        // Banks given back
+        if (eof_done) begin
+          if (dones_seen < token_order.size() && eof_done_work) begin
+            release_bank(token_order[dones_seen]);
           end
+          dones_seen++;
+        end
+        if (eof_valid && !token_shown) begin
+          if (tokens_shown < token_order.size() && !eof.had_work) begin
+            release_bank(token_order[tokens_shown]);
+          end
+          tokens_shown++;
+        end
+        token_shown = eof_valid && !eof_ready;
+
+        // Center rows need their frame's bank
+        if (popped && pix_head.hdr.pixel_valid && 32'(pix_head.hdr.row) >= R) begin
+          if (copy_frame < 0 || !copy_loaded) begin
+            $error("head %0d frame %0d: row %0d written before the bank load", h, copy_frame,
+                   pix_head.hdr.row);
+            errors++;
+          end else if (!frame_live[copy_frame]) begin
+            if (live_frame[copy_parity] >= 0) begin
+              $error("head %0d frame %0d: goes live on bank %0d, which frame %0d holds", h,
+                     copy_frame, copy_parity, live_frame[copy_parity]);
+              errors++;
+            end
+            frame_live[copy_frame] = 1'b1;
+            live_frame[copy_parity] = copy_frame;
+          end
+        end
+
+        if (popped && pop_count == drop_abort_index) begin
+          drop_seen = 1'b1;
+          drop_pending = (copy_frame == DROP_REWIND) && !copy_loaded;
+          drop_held = (live_frame[copy_parity] == DROP_FULL);
+          drop_other_free = (live_frame[!copy_parity] < 0);
+        end
+
+        if (bank_load) begin
+          if (copy_frame < 0 || copy_loaded || copy_dropped) begin
+            $error("head %0d: bank %0d loaded with no load pending (frame %0d, %s)", h,
+                   bank_load_parity, copy_frame, copy_loaded ? "loaded" : "dropped");
+            errors++;
+          end else begin
+            if (bank_load_parity !== copy_parity) begin
+              $error("head %0d frame %0d: loads bank %0d, expected %0d", h, copy_frame,
+                     bank_load_parity, copy_parity);
+              errors++;
+            end
+            if (live_frame[bank_load_parity] >= 0) begin
+              $error("head %0d frame %0d: loads bank %0d while frame %0d holds it", h, copy_frame,
+                     bank_load_parity, live_frame[bank_load_parity]);
+              errors++;
+            end
+            if (copy_frame == LOAD_START) load_cycle = cycle;
+          end
+          bank[bank_load_parity].geom <= copy_geom;
+          copy_loaded = 1'b1;
+        end
+
+        // A rewinding abort drops the load that is still pending. A load in the
+        // abort's own cycle is still the frame's. An abort that rides on the next
+        // frame-start pixel leaves the FIFO with that pixel, so we take it from
+        // the former's abort grant.
+        if ((abort_taken || (popped && !pix_head.hdr.pixel_valid)) && copy_frame >= 0 &&
+            !frame_live[copy_frame] && !copy_loaded && !copy_dropped) begin
+          copy_dropped = 1'b1;
+          dropped_loads++;
+          if (copy_frame == LOAD_DROP) load_dropped = 1'b1;
+        end
+
+        if (start_load !== start_pop) begin
+          $error("head %0d: start load %b, frame-start pop %b", h, start_load, start_pop);
+          errors++;
+        end
+        if (start_load) begin
+          if (start_frame.size() == 0) begin
+            $error("head %0d: start load without a frame start", h);
+            errors++;
+          end else begin
+            copy_frame = start_frame.pop_front();
+            copy_parity = start_parity.pop_front();
+            copy_geom <= start_geom.pop_front();
+            copy_loaded = 1'b0;
+            copy_dropped = 1'b0;
+            frame_parity[copy_frame] = copy_parity;
+            if (copy_frame == LOAD_DROP) begin
+              load_drop_both_live = (live_frame[0] >= 0) && (live_frame[1] >= 0);
+            end
+            if (copy_frame == LOAD_START) begin
+              load_both_live = (live_frame[0] >= 0) && (live_frame[1] >= 0);
+            end
+          end
+        end
+
+        drop_cut_live <= frame_live[DROP_CUT];
+
+        // Cycles each entry waits at the FIFO output
+        if (popped) begin
+          if (pop_count == load_drop_index) load_drop_wait = entry_wait;
+          if (pop_count == load_start_index) load_start_wait = entry_wait;
+          if (pop_count == load_row_r_index) load_row_r_wait = entry_wait;
+          pop_count++;
+          entry_wait = 0;
+        end else if (pix_valid) begin
+          entry_wait++;
+          if (pop_count == load_row_r_index) load_row_r_wait = entry_wait;
         end
       end
     end
@@ -617,6 +802,7 @@ module tb_former;
     assign engine_need = final_valid ? final_need : early_need;
 
     always @(negedge clk) begin
+      automatic bit load_held = (tokens.size() != 0) && (tokens[0].frame == LOAD_FULL);
       if (engine_timed) begin
         final_ready <= final_valid && (engine_spent + 1 >= engine_need);
         early_ready <= early_valid && !final_valid && (engine_spent + 1 >= engine_need);
@@ -629,7 +815,9 @@ module tb_former;
       end
       eof_ready <= eof_valid && !final_valid && !early_valid && (scorer_fast || rand_int(
           3
-      ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index);
+      ) != 0) && !(tokens.size() != 0 && tokens[0].frame == 1 && pop_time.size() <= hold_index) &&
+          !(load_held && load_row_r_wait < LOAD_HOLD && load_hold_cycles < LOAD_HOLD_LIMIT);
+      if (eof_valid && load_held) load_hold_cycles++;
     end
 
     always @(posedge clk) begin
@@ -741,7 +929,7 @@ module tb_former;
               errors++;
             end
           end
-          if (item.frame == 4) done_at.push_back(cycle + 6000);
+          if (item.frame == 4 || item.frame == DROP_FULL) done_at.push_back(cycle + 6000);
           else done_at.push_back(cycle + 2 + int'(rand_int(40)));
           done_parity.push_back(eof.parity);
           done_work.push_back(eof.had_work);
@@ -755,7 +943,9 @@ module tb_former;
     int rewinds;
     int rewinds_behind_flush;
     int empty_aborts;
-    int bank_waits;
+    int busy_starts;
+    int load_waits;
+    bit load_wait_counted;
     int forced_steps;
     int dda_steps;
     int parked_aborts;
@@ -769,8 +959,13 @@ module tb_former;
         rewinds_behind_flush += int'(u_former.abort_pending && u_former.flush_q &&
                                      u_former.in_frame_q && !u_former.row_r_seen_q);
         empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
-        bank_waits   += int'(u_former.pixel_pending && u_former.pix_hdr_i.frame_start &&
-                             u_former.busy_q[!u_former.parity_q]);
+        busy_starts += int'(u_former.start_load_o && u_former.busy_q[!u_former.parity_q]);
+        if (u_former.pixel_pending && u_former.center_row && u_former.load_pending_q &&
+            !load_wait_counted) begin
+          load_waits++;
+          load_wait_counted = 1'b1;
+        end
+        if (pix_ready) load_wait_counted = 1'b0;
         // A write asks for its next position's column at once, so a pixel
         // rarely waits for a sweep that the pacing holds back. We count every
         // sweep that a pixel or an abort asks for.
@@ -911,16 +1106,46 @@ module tb_former;
                abort_waits);
       $display("head %0d: rewinds %0d, cycles of a rewind waiting for a flush %0d", h, rewinds,
                rewinds_behind_flush);
-      $display("head %0d: aborts without pixels %0d, bank waits %0d", h, empty_aborts, bank_waits);
+      $display("head %0d: aborts without pixels %0d, loads dropped by an abort %0d", h,
+               empty_aborts, dropped_loads);
+      $display("head %0d: frame starts beside a busy bank %0d, center rows waiting for a load %0d",
+               h, busy_starts, load_waits);
       $display("head %0d: flush steps asked for by a pixel %0d, paid by the next frame %0d", h,
                forced_steps, dda_steps);
       $display("head %0d: aborts parked behind a flush %0d, behind another parked abort %0d", h,
                parked_aborts, second_aborts);
       if (behind_sweep == 0 || rewinds == 0 || rewinds_behind_flush == 0 || empty_aborts == 0 ||
-          bank_waits == 0 || forced_steps == 0 || dda_steps == 0 || parked_aborts == 0 ||
-          second_aborts == 0 ||
-          pace_checks < 5) begin
+          busy_starts == 0 || load_waits == 0 || dropped_loads == 0 || forced_steps == 0 ||
+          dda_steps == 0 || parked_aborts == 0 || second_aborts == 0 || pace_checks < 5) begin
         $error("head %0d: stimulus missed a hazard", h);
+        errors++;
+      end
+
+      // Frame starts behind two busy banks
+      $display("head %0d frame %0d: start waited %0d cycles, both banks held %0b, load dropped %0b",
+               h, LOAD_DROP, load_drop_wait, load_drop_both_live, load_dropped);
+      $display("head %0d frame %0d: start waited %0d cycles, row R %0d, both banks held %0b", h,
+               LOAD_START, load_start_wait, load_row_r_wait, load_both_live);
+      if (!load_drop_both_live || load_drop_wait < 0 || load_drop_wait > 2 * int'(NUM_HEADS) + 2 ||
+          !load_dropped) begin
+        $error("head %0d frame %0d: frame start not taken at once beside two busy banks", h,
+               LOAD_DROP);
+        errors++;
+      end
+      if (!load_both_live || load_start_wait < 0 || load_start_wait > 2 * int'(NUM_HEADS) + 2) begin
+        $error("head %0d frame %0d: frame start not taken at once beside two busy banks", h,
+               LOAD_START);
+        errors++;
+      end
+      if (load_row_r_wait < LOAD_HOLD || load_cycle < 0) begin
+        $error("head %0d frame %0d: row R did not wait for the bank load", h, LOAD_START);
+        errors++;
+      end
+      $display("head %0d frame %0d: abort beside a pending load %0b, held bank %0b, free bank %0b",
+               h, DROP_REWIND, drop_pending, drop_held, drop_other_free);
+      if (!drop_seen || !drop_pending || !drop_held || !drop_other_free) begin
+        $error("head %0d frame %0d: abort did not meet a pending load beside a free bank", h,
+               DROP_REWIND);
         errors++;
       end
 
@@ -952,7 +1177,39 @@ module tb_former;
       rewinds = 0;
       rewinds_behind_flush = 0;
       empty_aborts = 0;
-      bank_waits = 0;
+      busy_starts = 0;
+      load_waits = 0;
+      load_wait_counted = 1'b0;
+      copy_frame = -1;
+      copy_parity = 1'b0;
+      copy_loaded = 1'b0;
+      copy_dropped = 1'b0;
+      copy_geom = '0;
+      live_frame[0] = -1;
+      live_frame[1] = -1;
+      tokens_shown = 0;
+      token_shown = 1'b0;
+      dones_seen = 0;
+      pop_count = 0;
+      entry_wait = 0;
+      load_drop_index = -1;
+      drop_abort_index = -1;
+      drop_seen = 1'b0;
+      drop_pending = 1'b0;
+      drop_held = 1'b0;
+      drop_other_free = 1'b0;
+      drop_cut_live = 1'b0;
+      load_drop_wait = -1;
+      load_drop_both_live = 1'b0;
+      load_dropped = 1'b0;
+      load_start_index = -1;
+      load_row_r_index = -1;
+      load_start_wait = -1;
+      load_row_r_wait = 0;
+      load_hold_cycles = 0;
+      load_cycle = -1;
+      load_both_live = 1'b0;
+      dropped_loads = 0;
       forced_steps = 0;
       dda_steps = 0;
       parked_aborts = 0;
@@ -963,6 +1220,7 @@ module tb_former;
         next_start[f] = -1;
         next_row_r[f] = -1;
         sweep_first_time[f] = -1;
+        frame_live[f] = 1'b0;
       end
       bank = '0;
       final_ready = 1'b0;
