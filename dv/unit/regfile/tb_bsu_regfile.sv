@@ -85,6 +85,7 @@ module tb_bsu_regfile
 
   typedef struct packed {
     logic [NUM_HEADS-1:0]                 commit;
+    logic [NUM_HEADS-1:0]                 start_load;
     logic [NUM_HEADS-1:0]                 bank_load;
     logic [NUM_HEADS-1:0]                 bank_load_parity;
     logic [NUM_HEADS-1:0]                 err_valid;
@@ -176,6 +177,7 @@ module tb_bsu_regfile
   head_ctrl_t [NUM_HEADS-1:0] ctrl;
   geom_t [NUM_HEADS-1:0] geom_next;
   class_cfg_t [NUM_HEADS-1:0] class_cfg;
+  geom_t [NUM_HEADS-1:0] start_geom;
   bank_cfg_t [NUM_HEADS-1:0][1:0] bank;
 
   always #5 clk = ~clk;
@@ -254,6 +256,8 @@ module tb_bsu_regfile
       .commit_i          (in_ev.commit),
       .geom_next_o       (geom_next),
       .class_cfg_o       (class_cfg),
+      .start_load_i      (in_ev.start_load),
+      .start_geom_o      (start_geom),
       .bank_load_i       (in_ev.bank_load),
       .bank_load_parity_i(in_ev.bank_load_parity),
       .bank_o            (bank),
@@ -455,6 +459,7 @@ module tb_bsu_regfile
   // Cycle model
   words_t m_word[NUM_HEADS];
   words_t m_committed[NUM_HEADS];
+  words_t m_start[NUM_HEADS];
   words_t m_bank[NUM_HEADS][2];
   logic m_arm[NUM_HEADS];
   logic [15:0] m_error[NUM_HEADS][CAUSES];
@@ -478,6 +483,7 @@ module tb_bsu_regfile
     for (int h = 0; h < NUM_HEADS; h++) begin
       m_word[h] = reset_words;
       m_committed[h] = reset_words;
+      m_start[h] = reset_words;
       m_bank[h][0] = reset_words;
       m_bank[h][1] = reset_words;
       m_arm[h] = 1'b0;
@@ -530,6 +536,7 @@ module tb_bsu_regfile
   function automatic void model_step();
     words_t old_word[NUM_HEADS];
     words_t old_committed[NUM_HEADS];
+    words_t old_start[NUM_HEADS];
     logic old_arm[NUM_HEADS];
     bit access;
     bit error;
@@ -547,6 +554,7 @@ module tb_bsu_regfile
 
     old_word = m_word;
     old_committed = m_committed;
+    old_start = m_start;
     old_arm = m_arm;
     arm_set = '0;
     clear_drop_total = '0;
@@ -586,7 +594,8 @@ module tb_bsu_regfile
     for (int h = 0; h < NUM_HEADS; h++) begin
       if (in_ev.commit[h] && old_arm[h]) m_committed[h] = old_word[h];
       m_arm[h] = (old_arm[h] && !in_ev.commit[h]) || arm_set[h];
-      if (in_ev.bank_load[h]) m_bank[h][in_ev.bank_load_parity[h]] = old_committed[h];
+      if (in_ev.start_load[h]) m_start[h] = old_committed[h];
+      if (in_ev.bank_load[h]) m_bank[h][in_ev.bank_load_parity[h]] = old_start[h];
 
       for (int c = 0; c < CAUSES; c++) begin
         bit hit;
@@ -630,6 +639,7 @@ module tb_bsu_regfile
   always @(negedge clk) begin
     bank_cfg_t shadow_bank;
     bank_cfg_t committed_bank;
+    bank_cfg_t start_bank;
     if (!rst_n) begin
       check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0 && prdata === '0,
             "outputs not low in reset");
@@ -645,6 +655,8 @@ module tb_bsu_regfile
         committed_bank = bank_of(m_committed[h]);
         check(geom_next[h] === (m_arm[h] ? shadow_bank.geom : committed_bank.geom), $sformatf(
               "geom_next_o[%0d] differs", h));
+        start_bank = bank_of(m_start[h]);
+        check(start_geom[h] === start_bank.geom, $sformatf("start_geom_o[%0d] differs", h));
         for (int p = 0; p < 2; p++) begin
           check(bank[h][p] === bank_of(m_bank[h][p]), $sformatf("bank_o[%0d][%0d] differs", h, p));
         end
@@ -755,6 +767,7 @@ module tb_bsu_regfile
                 ctrl[h].pool_share == POOL_PAGES / NUM_HEADS,
           "ctrl_o reset");
       check(geom_next[h].rows == 128 && geom_next[h].cols == MAX_COLS, "geom_next_o reset");
+      check(start_geom[h].rows == 128 && start_geom[h].cols == MAX_COLS, "start_geom_o reset");
       check(
           class_cfg[h].amp_sat == 1023 && class_cfg[h].width_sat == 31 && class_cfg[h].itable == '0,
           "class_cfg_o reset");
@@ -1065,49 +1078,93 @@ module tb_bsu_regfile
     end
   endtask
 
+  // Commit, frame-start copy and a bank load, one cycle each
+  task automatic load_frame(input int unsigned head, input logic parity);
+    events_t e;
+    e = '0;
+    e.commit[head] = 1'b1;
+    pulse(e);
+    e = '0;
+    e.start_load[head] = 1'b1;
+    pulse(e);
+    e = '0;
+    e.bank_load[head] = 1'b1;
+    e.bank_load_parity[head] = parity;
+    pulse(e);
+  endtask
+
   task automatic test_bank_load();
     events_t e;
     for (int h = 0; h < NUM_HEADS; h++) begin
       words_t first;
       words_t second;
+      words_t third;
+      words_t fourth;
       bank_cfg_t other;
       other = bank[h][1];
 
       write_shadow(h);
       write_ok(head_addr(h, OFF_ARM), 1);
       first = m_word[h];
-      e = '0;
-      e.commit[h] = 1'b1;
-      pulse(e);
-      e = '0;
-      e.bank_load[h] = 1'b1;
-      e.bank_load_parity[h] = 1'b0;
-      pulse(e);
+      load_frame(h, 1'b0);
+      check(start_geom[h] == bank_of(first).geom, "start copy");
       check(bank[h][0] == bank_of(first), "bank 0 load");
       check(bank[h][1] == other, "bank 1 changed by a bank 0 load");
 
       write_shadow(h);
       write_ok(head_addr(h, OFF_ARM), 1);
       second = m_word[h];
+      load_frame(h, 1'b1);
+      check(bank[h][1] == bank_of(second), "bank 1 load");
+      check(bank[h][0] == bank_of(first), "bank 0 changed by a bank 1 load");
+
+      // A start load in the commit cycle takes the set committed before it
+      write_shadow(h);
+      write_ok(head_addr(h, OFF_ARM), 1);
+      third = m_word[h];
+      e = '0;
+      e.commit[h] = 1'b1;
+      e.start_load[h] = 1'b1;
+      pulse(e);
+      check(class_cfg[h] == class_of(third), "commit beside a start load");
+      check(start_geom[h] == bank_of(second).geom, "start load beside a commit");
+      e = '0;
+      e.bank_load[h] = 1'b1;
+      e.bank_load_parity[h] = 1'b0;
+      pulse(e);
+      check(bank[h][0] == bank_of(second), "bank load after a start load beside a commit");
+
+      // A commit between the start load and the bank load stays out of the bank
+      e = '0;
+      e.start_load[h] = 1'b1;
+      pulse(e);
+      write_shadow(h);
+      write_ok(head_addr(h, OFF_ARM), 1);
+      fourth = m_word[h];
       e = '0;
       e.commit[h] = 1'b1;
       pulse(e);
+      check(class_cfg[h] == class_of(fourth), "commit after a start load");
+      check(start_geom[h] == bank_of(third).geom, "start copy changed by a commit");
       e = '0;
       e.bank_load[h] = 1'b1;
       e.bank_load_parity[h] = 1'b1;
       pulse(e);
-      check(bank[h][1] == bank_of(second), "bank 1 load");
-      check(bank[h][0] == bank_of(first), "bank 0 changed by a bank 1 load");
+      check(bank[h][1] == bank_of(third), "bank load took the set committed after the start load");
 
-      // A load in the commit cycle takes the set committed previous it
-      write_shadow(h);
-      write_ok(head_addr(h, OFF_ARM), 1);
+      // A bank load in the start-load cycle takes the copy before it
       e = '0;
-      e.commit[h] = 1'b1;
+      e.start_load[h] = 1'b1;
       e.bank_load[h] = 1'b1;
       e.bank_load_parity[h] = 1'b0;
       pulse(e);
-      check(bank[h][0] == bank_of(second), "load beside a commit");
+      check(bank[h][0] == bank_of(third), "bank load beside a start load");
+      check(start_geom[h] == bank_of(fourth).geom, "start load beside a bank load");
+      e = '0;
+      e.bank_load[h] = 1'b1;
+      e.bank_load_parity[h] = 1'b0;
+      pulse(e);
+      check(bank[h][0] == bank_of(fourth), "bank load of the newer copy");
       for (int o = 0; o < NUM_HEADS; o++) begin
         if (o != h) check(class_cfg[o] == class_of(m_committed[o]), "other head committed");
       end
@@ -1129,12 +1186,7 @@ module tb_bsu_regfile
       address = hdr_itable_address(k, shift);
       write_ok(head_addr(0, address), 32'(coef) << shift);
       write_ok(head_addr(0, OFF_ARM), 1);
-      e = '0;
-      e.commit[0] = 1'b1;
-      pulse(e);
-      e = '0;
-      e.bank_load[0] = 1'b1;
-      pulse(e);
+      load_frame(0, 1'b0);
       check(bank[0][0].kernel == (192'(coef) << (8 * k)), $sformatf("kernel entry %0d", k));
       check(bank[0][0].wtable == (128'(coef) << (8 * (k % WTABLE_ENTRIES))), $sformatf(
             "w table entry %0d", k % WTABLE_ENTRIES));
@@ -1564,6 +1616,7 @@ module tb_bsu_regfile
           e = '0;
           for (int h = 0; h < NUM_HEADS; h++) begin
             e.commit[h] = $urandom_range(9, 0) == 0;
+            e.start_load[h] = $urandom_range(9, 0) == 0;
             e.bank_load[h] = $urandom_range(9, 0) == 0;
             e.bank_load_parity[h] = 1'($urandom());
             e.err_valid[h] = $urandom_range(9, 0) == 0;
