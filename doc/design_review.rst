@@ -228,8 +228,11 @@ cases through the head front end, the register file, the window former and
 the scheduler, and confirmed each finding in simulation. Rows RR-6 to RR-10
 are directed cases at the ports that keep the specification's rate rule, each
 confirmed in simulation before its fix, row RR-11 comes from a review of
-those fixes by a reviewer who had no part in them, and row RR-12 is a directed
-case at the ports, confirmed in simulation before its fix.
+those fixes by a reviewer who had no part in them, and rows RR-12 and RR-14
+are directed cases at the ports, each confirmed in simulation before its fix.
+The fix of RR-14 was reviewed by a reviewer who had no part in it, who found
+no case inside the specification's limits that it loses and pointed out the
+checkers, proofs and unit testbenches that still expected the old order.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +384,22 @@ case at the ports, confirmed in simulation before its fix.
        the engine budget, with one entry of margin.
      - Scenes ``flush_bursts_*`` at one to four heads, the former's unit
        test and mutants M70, M73 and M74.
+   * - RR-14
+     - One head at P = 2 (64 x 3 frames, R = 1, one echo per pixel) sends a
+       complete frame A, then frame B two cycles later, cut by frame C's
+       start right after B's pixel (1, 0). B owns a bank from its row R on,
+       and C needed A's, which frees only when A's token has followed A's
+       flushed jobs through the scorer. C's frame-start pixel waited longer
+       than the 8-entry pixel FIFO lasts at P = 2, and C was lost to an
+       overflow. The same happened after a short line or a disable, and at
+       R = 2 with three echoes.
+     - frame lost
+     - The frame-start pixel only takes a copy of the committed set, and the
+       bank is loaded from the copy once it is free. Only the frame's first
+       pixel in row R waits for the load, at least 16 pixels later.
+     - Scenes ``row_r_*`` at one, two and four heads, the former's and the
+       register file's unit tests, and formal ``commit_regs`` and
+       ``commit_back``.
 
 Histogram engine review
 -----------------------
