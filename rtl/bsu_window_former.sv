@@ -243,6 +243,7 @@ module bsu_window_former
   logic                       abort_now;
   logic                       abort_park;
   logic                       abort_go;
+  logic                       rewind;
   step_t                      abort_step;
   logic                       frame_done;
   logic                       waits_on_flush;
@@ -298,6 +299,7 @@ module bsu_window_former
   assign abort_now = abort_pending && !stat_end_q && !flush_q && !late_q && queue_room;
   assign abort_park = abort_pending && flush_q && !park_full;
   assign abort_go = abort_now || abort_park;
+  assign rewind = abort_go && in_frame_q && !row_r_seen_q;
   assign pixel_due = pix_valid_i && pix_hdr_i.pixel_valid && (!abort_pending || abort_go);
   assign late_alloc = late_q && !flush_q && queue_room;
   assign frame_done = pix_write_gnt && pix_hdr_i.frame_end;
@@ -336,7 +338,7 @@ module bsu_window_former
     end else if (abort_go) begin
       in_frame_q <= 1'b0;
       // Aborted before any job: hand parity and slots back to the next frame.
-      if (in_frame_q && !row_r_seen_q) begin
+      if (rewind) begin
         parity_q  <= start_parity_q;
         sum_ptr_q <= start_sum_ptr_q;
         ctr_ptr_q <= start_ctr_ptr_q;
@@ -405,7 +407,7 @@ module bsu_window_former
       load_pending_q <= 1'b0;
     end else if (start_load_o) begin
       load_pending_q <= 1'b1;
-    end else if (bank_load_o || (abort_go && in_frame_q && !row_r_seen_q)) begin
+    end else if (bank_load_o || rewind) begin
       load_pending_q <= 1'b0;
     end
   end
@@ -750,7 +752,7 @@ module bsu_window_former
   `BSU_COVER(cov_write_behind_sweep, pix_write_gnt && flush_q, clk_i, rst_ni)
   `BSU_COVER(cov_abort_behind_flush, abort_park, clk_i, rst_ni)
   `BSU_COVER(c_abort_waits_park, abort_park && late_q, clk_i, rst_ni)
-  `BSU_COVER(c_rewind, abort_go && in_frame_q && !row_r_seen_q, clk_i, rst_ni)
+  `BSU_COVER(c_rewind, rewind, clk_i, rst_ni)
   `BSU_COVER(c_abort_no_pixel, abort_go && !in_frame_q, clk_i, rst_ni)
   `BSU_COVER(c_bank_wait, start_load_o && busy_q[!parity_q], clk_i, rst_ni)
   `BSU_COVER(c_center_waits_bank, pixel_pending && center_row && load_pending_q, clk_i, rst_ni)
