@@ -1,4 +1,4 @@
-// Register file: shadow, arm, committed set and frame banks of every head
+// Register file: shadow, arm, committed set, frame-start copy and frame banks of every head
 
 module bsu_commit_regs_check
   import bsu_pkg::*;
@@ -18,8 +18,9 @@ module bsu_commit_regs_check
     input logic [APB_DATA_W-1:0] pwdata_i,
     input logic [           3:0] pstrb_i,
 
-    // Frame starts and bank loads, free
+    // Frame starts, start loads and bank loads, free
     input logic [NUM_HEADS-1:0] commit_i,
+    input logic [NUM_HEADS-1:0] start_load_i,
     input logic [NUM_HEADS-1:0] bank_load_i,
     input logic [NUM_HEADS-1:0] bank_load_parity_i
 );
@@ -49,6 +50,7 @@ module bsu_commit_regs_check
 
   geom_t      [NUM_HEADS-1:0]      geom_next;
   class_cfg_t [NUM_HEADS-1:0]      class_cfg;
+  geom_t      [NUM_HEADS-1:0]      start_geom;
   bank_cfg_t  [NUM_HEADS-1:0][1:0] bank;
   logic                            pready;
 
@@ -77,6 +79,8 @@ module bsu_commit_regs_check
       .commit_i          (commit_i),
       .geom_next_o       (geom_next),
       .class_cfg_o       (class_cfg),
+      .start_load_i      (start_load_i),
+      .start_geom_o      (start_geom),
       .bank_load_i       (bank_load_i),
       .bank_load_parity_i(bank_load_parity_i),
       .bank_o            (bank),
@@ -126,16 +130,19 @@ module bsu_commit_regs_check
     bank_cfg_t  shadow_bank;
     class_cfg_t committed_class;
     bank_cfg_t  committed_bank;
+    bank_cfg_t  start_bank;
 
     // Previous cycle
     logic            take_q;
     logic            write_q;
+    logic            start_q;
     logic            load_q;
     logic            load_parity_q;
     class_cfg_t      shadow_class_q;
     bank_cfg_t       shadow_bank_q;
     class_cfg_t      committed_class_q;
     bank_cfg_t       committed_bank_q;
+    bank_cfg_t       start_bank_q;
     bank_cfg_t [1:0] bank_q;
 
     assign rtl_arm         = u_regfile.g_head[h].u_head.arm_q;
@@ -143,6 +150,7 @@ module bsu_commit_regs_check
     assign shadow_bank     = u_regfile.g_head[h].u_head.shadow_bank_q;
     assign committed_class = u_regfile.g_head[h].u_head.committed_class_q;
     assign committed_bank  = u_regfile.g_head[h].u_head.committed_bank_q;
+    assign start_bank      = u_regfile.g_head[h].u_head.start_bank_q;
 
     // ARM as software sees it: set by a write of 1, cleared by a frame start,
     // and the write wins when both meet
@@ -156,12 +164,14 @@ module bsu_commit_regs_check
     always_ff @(posedge clk_i) begin
       take_q            <= take;
       write_q           <= shadow_write[h];
+      start_q           <= start_load_i[h];
       load_q            <= bank_load_i[h];
       load_parity_q     <= bank_load_parity_i[h];
       shadow_class_q    <= shadow_class;
       shadow_bank_q     <= shadow_bank;
       committed_class_q <= committed_class;
       committed_bank_q  <= committed_bank;
+      start_bank_q      <= start_bank;
       bank_q            <= bank[h];
     end
 
@@ -170,6 +180,7 @@ module bsu_commit_regs_check
         assert (rtl_arm == arm_q);
         assert (class_cfg[h] == committed_class);
         assert (geom_next[h] == (arm_q ? shadow_bank.geom : committed_bank.geom));
+        assert (start_geom[h] == start_bank.geom);
         assert (bank[h] == u_regfile.g_head[h].u_head.bank_q);
 
         if (past_q) begin
@@ -189,9 +200,15 @@ module bsu_commit_regs_check
             assert (shadow_bank == shadow_bank_q);
           end
 
-          // A bank changes only when its own parity loads, from the committed set
+          // A start load copies the committed set as it stood before a commit
+          // of the same cycle
+          if (start_q) assert (start_bank == committed_bank_q);
+          else assert (start_bank == start_bank_q);
+
+          // A bank changes only when its own parity loads, from the frame-start
+          // copy as it stood before a start load of the same cycle
           for (int unsigned p = 0; p < 2; p++) begin
-            if (load_q && (load_parity_q == 1'(p))) assert (bank[h][p] == committed_bank_q);
+            if (load_q && (load_parity_q == 1'(p))) assert (bank[h][p] == start_bank_q);
             else assert (bank[h][p] == bank_q[p]);
           end
         end
@@ -205,6 +222,8 @@ module bsu_commit_regs_check
         cover (take && arm_write[h]);
         cover (commit_i[h] && !arm_q);
         cover (past_q && take_q && write_q && (shadow_bank != committed_bank));
+        cover (past_q && take_q && start_q && (start_bank != committed_bank));
+        cover (past_q && start_q && load_q && (bank[h][load_parity_q] != start_bank));
       end
     end
   end
