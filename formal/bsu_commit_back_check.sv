@@ -64,6 +64,8 @@ module bsu_commit_back_check
     if (!started_q) assume (!rst_ni);
   end
 
+  logic                  start_load;
+  geom_t      [     0:0] start_geom;
   logic                  bank_load;
   logic                  bank_load_parity;
   bank_cfg_t  [0:0][1:0] bank;
@@ -113,6 +115,8 @@ module bsu_commit_back_check
       .commit_i          (commit_i),
       .geom_next_o       (),
       .class_cfg_o       (),
+      .start_load_i      (start_load),
+      .start_geom_o      (start_geom),
       .bank_load_i       (bank_load),
       .bank_load_parity_i(bank_load_parity),
       .bank_o            (bank),
@@ -148,6 +152,8 @@ module bsu_commit_back_check
       .ls_rvalid_i       (ls_read_q[1]),
       .ls_rdata_i        (ls_rdata_i),
       .bank_i            (bank[0]),
+      .start_load_o      (start_load),
+      .start_geom_i      (start_geom[0]),
       .bank_load_o       (bank_load),
       .bank_load_parity_o(bank_load_parity),
       .final_valid_o     (final_valid),
@@ -239,13 +245,16 @@ module bsu_commit_back_check
   logic             pop;
   logic             pop_start;
   bank_cfg_t        committed_bank;
+  bank_cfg_t        start_bank;
 
   assign pop = pix_valid_i && pix_ready;
   assign pop_start = pop && pix_hdr_i.pixel_valid && pix_hdr_i.frame_start;
   assign committed_bank = u_regfile.g_head[0].u_head.committed_bank_q;
+  assign start_bank = u_regfile.g_head[0].u_head.start_bank_q;
 
   logic             chosen_q;
   logic             parity_q;
+  logic             pending_q;
   logic             pixels_q;
   logic             row_r_q;
   logic             sweeps_q;
@@ -259,6 +268,9 @@ module bsu_commit_back_check
   bank_view_t       expect_q;
 
   logic             own_open;
+  logic             own_pixels;
+  logic             own_load;
+  logic             own_rewind;
   logic             own_row_r;
   logic             row_r_seen;
   logic             own_step;
@@ -271,6 +283,9 @@ module bsu_commit_back_check
   logic             reads_bank;
 
   assign own_open = pop_start && watch_i && !chosen_q;
+  assign own_pixels = pixels_q && !u_former.abort_done_q;
+  assign own_load = pending_q && bank_load;
+  assign own_rewind = own_pixels && u_former.abort_go && !u_former.row_r_seen_q;
   assign own_row_r = pix_valid_i && pixels_q && pix_hdr_i.pixel_valid && !pix_hdr_i.abort_valid &&
                      !pix_hdr_i.frame_start && (32'(pix_hdr_i.row) >= R);
   assign row_r_seen = row_r_q || own_row_r;
@@ -294,6 +309,7 @@ module bsu_commit_back_check
     if (!rst_ni) begin
       chosen_q    <= 1'b0;
       parity_q    <= 1'b0;
+      pending_q   <= 1'b0;
       pixels_q    <= 1'b0;
       row_r_q     <= 1'b0;
       sweeps_q    <= 1'b0;
@@ -307,13 +323,16 @@ module bsu_commit_back_check
     end else begin
       if (own_open) begin
         chosen_q <= 1'b1;
-        parity_q <= bank_load_parity;
+        parity_q <= !u_former.parity_q;
         pixels_q <= 1'b1;
         expect_q <= bank_view(committed_bank);
       end else if (pop && (pix_hdr_i.abort_valid || pix_hdr_i.frame_start ||
                            pix_hdr_i.frame_end)) begin
         pixels_q <= 1'b0;
       end
+
+      if (own_open) pending_q <= 1'b1;
+      else if (own_load || own_rewind) pending_q <= 1'b0;
 
       if (own_row_r) row_r_q <= 1'b1;
 
@@ -472,10 +491,9 @@ module bsu_commit_back_check
         end
       end
     end
-    own_stream = (pixels_q && !u_former.abort_done_q) || sweeps_q || parked;
+    own_stream = own_pixels || sweeps_q || parked;
 
-    own_claims = CLAIM_W'(pixels_q && !u_former.abort_done_q && u_former.in_frame_q &&
-                          u_former.row_r_seen_q) +
+    own_claims = CLAIM_W'(own_pixels && u_former.in_frame_q && u_former.row_r_seen_q) +
                  CLAIM_W'(sweeps_q && u_former.stat_end_q) +
                  CLAIM_W'(sweeps_q && u_former.flush_q) +
                  CLAIM_W'(token_due_q && u_former.u_regs.eof_valid_q &&
@@ -494,16 +512,15 @@ module bsu_commit_back_check
   end
 
   // W holds a claim from its first write in row R. W's bank must hold from W's
-  // frame start until W is finished, unless W aborts below row R and hands its
+  // bank load until W is finished, unless W aborts below row R and hands its
   // parity back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_q <= 1'b0;
       hold_q  <= 1'b0;
     end else begin
-      if (own_open) hold_q <= 1'b1;
-      if ((pixels_q && !u_former.abort_done_q && u_former.abort_go && !u_former.row_r_seen_q) ||
-          (own_token && !work_q) || own_token_done) begin
+      if (own_load) hold_q <= 1'b1;
+      if (own_rewind || (own_token && !work_q) || own_token_done) begin
         hold_q <= 1'b0;
       end
       if (u_former.pix_write_gnt && u_former.center_row && pixels_q) claim_q <= 1'b1;
@@ -519,10 +536,25 @@ module bsu_commit_back_check
   // inductive.
   always_comb begin
     if (rst_ni) begin
-      // W's frame-start pixel loads the bank of W's parity, and W's steps,
-      // window, jobs and flush all carry that parity
-      if (own_open) a_open_loads: assert (bank_load);
-      if (pixels_q && !u_former.abort_done_q) begin
+      // W's frame-start pixel takes the copy, and the copy keeps W's set until
+      // W's bank is loaded from it or W is rewound
+      if (own_open) a_open_copies: assert (start_load);
+      if (pending_q) a_copy_held: assert (bank_view(start_bank) == expect_q);
+
+      // W's bank is loaded with W's parity into a bank that no frame claims,
+      // and before W requests a pixel in row R
+      if (own_load) begin
+        a_load_parity: assert (bank_load_parity == parity_q);
+        a_load_free: assert (claims[parity_q] == '0);
+      end
+      if (pixels_q && u_former.pix_req && u_former.center_row) a_load_first: assert (hold_q);
+
+      // While W streams in, the former works with W's geometry, from the copy
+      // until the load and from W's bank after it
+      if (own_pixels) a_frame_geom: assert (u_former.geom == expect_q.geom);
+
+      // W's steps, window, jobs and flush all carry W's parity
+      if (own_pixels) begin
         a_frame_parity: assert (u_former.in_frame_q && (u_former.parity_q == parity_q));
       end
       if (window_q) a_window_parity: assert (u_former.u_regs.parity_q == parity_q);
@@ -532,8 +564,8 @@ module bsu_commit_back_check
         a_flush_parity: assert (u_former.flush_parity_q == parity_q);
       end
 
-      // Nothing reads W's bank before W has a pixel in row R, which is where
-      // the front proof vouches for what W loaded
+      // No job or end of W reads W's bank before W has a pixel in row R, which
+      // is where the front proof vouches for what the copy took
       if (reads_bank) a_row_r_first: assert (row_r_seen);
 
       // W's token carries its parity and work, and the bank holds what W
@@ -554,7 +586,8 @@ module bsu_commit_back_check
       if (!chosen_q) begin
         h_unchosen: assert (!pixels_q && !row_r_q && !sweeps_q && !parked && (mark_q == '0) &&
                             !window_q && !token_due_q && !live_q && !work_q && !read_q &&
-                            !finished_q && (token_watched_q == '0) && !claim_q && !hold_q);
+                            !pending_q && !finished_q && (token_watched_q == '0) && !claim_q &&
+                            !hold_q);
       end
       h_queue_count: assert (32'(u_former.count_q) <= STEP_DEPTH);
       h_queue_tail: assert (u_former.tail_q == 2'(u_former.head_q + u_former.count_q));
@@ -610,7 +643,10 @@ module bsu_commit_back_check
   // the frame in the window ends with a marker in row R
   always_comb begin
     if (rst_ni) begin
-      if (u_former.in_frame_q && !u_former.row_r_seen_q) begin
+      if (u_former.load_pending_q) begin
+        h_pending_frame: assert (u_former.in_frame_q && !u_former.row_r_seen_q);
+      end
+      if (u_former.in_frame_q && !u_former.row_r_seen_q && !u_former.load_pending_q) begin
         h_claims_start: assert (claims[u_former.parity_q] == '0);
       end
       if (u_former.flush_q) h_flush_alone: assert (!(u_former.in_frame_q && u_former.row_r_seen_q));
@@ -638,19 +674,22 @@ module bsu_commit_back_check
       h_own_run: assert (!own_split);
       if (hold_q) begin
         h_hold_bank: assert (bank_view(bank[0][parity_q]) == expect_q);
-        h_hold_parity: assert (claim_q || (token_due_q && !work_q) ||
-                               (pixels_q && !u_former.abort_done_q));
+        h_hold_parity: assert (claim_q || (token_due_q && !work_q) || own_pixels);
       end
+      if (pending_q) begin
+        h_pending_own: assert (own_pixels && u_former.load_pending_q && !hold_q);
+      end
+      if (own_pixels && !pending_q) h_loaded_own: assert (!u_former.load_pending_q && hold_q);
       if (chosen_q && !hold_q && !finished_q) begin
         h_early_abort: assert (!read_q && !work_q && !live_q && !window_q && !own_columns &&
-                               !sweeps_q && !(pixels_q && !u_former.abort_done_q));
+                               !sweeps_q && (own_pixels == pending_q));
       end
       if (read_q) h_read_row_r: assert (row_r_q);
       if (read_q && !token_due_q && (token_watched_q == '0) && !finished_q) begin
         h_read_window: assert (window_q || own_columns);
       end
       if (live_q || claim_q || window_q || own_columns || sweeps_q ||
-          (pixels_q && !u_former.abort_done_q && u_former.read_done_q)) begin
+          (own_pixels && u_former.read_done_q)) begin
         h_columns_read: assert (read_q);
       end
       if (work_q) begin
@@ -659,13 +698,13 @@ module bsu_commit_back_check
       end
       if (own_marker) h_marker_last: assert (!own_stream);
       if (parked) begin
-        h_parked: assert (u_former.late_q && !sweeps_q && !(pixels_q && !u_former.abort_done_q));
+        h_parked: assert (u_former.late_q && !sweeps_q && !own_pixels);
       end
       h_parked_once: assert ((park_mark_q & (park_mark_q - 1'b1)) == '0);
       if (sweeps_q) begin
         h_sweeps: assert ((u_former.stat_end_q || u_former.flush_q) &&
                           (u_former.flush_q || (u_former.parity_q == parity_q)) &&
-                          !(pixels_q && !u_former.abort_done_q));
+                          !own_pixels);
       end
       if (token_due_q) begin
         h_due_empty: assert (!own_stream && !own_columns && !own_marker && !window_q);
@@ -746,6 +785,10 @@ module bsu_commit_back_check
       cover (live_q && bank_load);
       cover (finished_q && work_q && bank_load && (bank_load_parity == parity_q));
       cover (u_former.late_alloc && park_mark_q[PARK_IDX_W'(u_former.u_park.head_q + 1'b1)]);
+      cover (start_load && (u_former.busy_q == 2'b11));
+      cover (u_former.pixel_pending && u_former.center_row && u_former.load_pending_q &&
+             u_former.busy_q[u_former.parity_q]);
+      cover (own_load && (bank_view(committed_bank) != expect_q));
     end
   end
 
