@@ -62,7 +62,8 @@ module bsu_commit_front_check
   pixel_hdr_t    pix_hdr;
 
   // verilator lint_off PINCONNECTEMPTY
-  // Read data, statistics, banks and echo words play no part here.
+  // Read data, statistics, the frame-start copy, banks and echo words play no
+  // part here.
   bsu_regfile #(
       .NUM_HEADS    (1),
       .MAX_COLS     (MAX_COLS),
@@ -86,6 +87,8 @@ module bsu_commit_front_check
       .commit_i          (commit),
       .geom_next_o       (geom_next),
       .class_cfg_o       (class_cfg),
+      .start_load_i      (1'b0),
+      .start_geom_o      (),
       .bank_load_i       (1'b0),
       .bank_load_parity_i(1'b0),
       .bank_o            (),
@@ -262,7 +265,7 @@ module bsu_commit_front_check
         own_q <= 1'b0;
       end
 
-      // The bank of W's parity is loaded from the committed set as W opens
+      // The frame-start copy takes the committed set as W opens
       if (own_open) begin
         queued_q <= 1'b0;
         opened_q <= 1'b1;
@@ -300,7 +303,8 @@ module bsu_commit_front_check
       if (current_q && opened_q) assert (!wrong_q);
 
       // W's pixels come from W's frame in the ingress. One in row R comes
-      // only after W's frame-start pixel has left the FIFO and loaded W's set.
+      // only after W's frame-start pixel has left the FIFO and the copy took
+      // W's set.
       if (own_pixel) assert (current_q);
       if (own_row_r) assert (opened_q && !wrong_q);
     end
