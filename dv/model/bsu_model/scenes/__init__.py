@@ -4,7 +4,8 @@ from functools import partial
 
 from . import (burst_echoes, coverage, cut_runs, directed, edges, fifo_rate,
                flush_aborts, flush_bursts, flush_echoes, matrix, multihead,
-               random_multihead, randomized, rate, review, software)
+               random_multihead, randomized, rate, review, row_r_aborts,
+               software)
 
 SCENES = {
     "random": randomized.build_random,
@@ -109,6 +110,9 @@ SCENES.update({case.name: partial(flush_echoes.build_flush_echoes, case=case)
                for case in flush_echoes.CASES})
 SCENES.update({case.name: partial(flush_bursts.build_flush_bursts, case=case)
                for case in flush_bursts.CASES})
+SCENES.update({name: partial(row_r_aborts.build_row_r_aborts, cuts=cuts)
+               for name, cuts in row_r_aborts.SCENE_CUTS.items()})
+SCENES["row_r_heads"] = row_r_aborts.build_row_r_heads
 
 
 def build_scene(name, build, seed):
