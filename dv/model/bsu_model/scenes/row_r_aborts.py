@@ -50,6 +50,8 @@ class Cut:
         return (build.radius + self.row) * cols + self.col % cols
 
 
+# An overflow needs a head faster than the rate rule, and a long frame
+# aborts nothing, so neither has a scene here.
 SCENE_CUTS = {
     "row_r_truncated_0": [Cut(TRUNCATED, 0)],
     "row_r_truncated_1": [Cut(TRUNCATED, 1)],
