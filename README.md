@@ -142,11 +142,11 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | isolation at 5 % egress, 4 heads: head 1 losses | none | none; head 0 losses equal its drop counter | `make test` (scene `isolation`) |
 | halo echoes masked, physical scenes on held-out seeds | at least 97 % | 99.75 % | `make quality` |
 | true echoes masked, same scenes | at most 1 % | 0.00 % | `make quality` |
-| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.434 ns by the layout estimate (7.98 ns reached); +1.486 ns with ideal clocks and no repair | `make synth` |
-| cells of the default build, with 7 SRAM macros | none set | 171,878 cells (32,448 registers), 4.71 mm2 | `make synth` |
-| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.555 / +4.852 ns | `make pnr` |
-| same: hold slack slow / fast | at least 0 | +0.231 / +0.097 ns | `make pnr` |
-| same: cells, area, utilization, wire length | none set | 192,036 cells after routing (151,205 synthesized), 2.81 mm2 of cells plus 0.81 mm2 of macros in a 7.28 mm2 core, 43.4 % outside the macros, 8.16 m | `make pnr` |
+| worst setup slack at 96 MHz, slow corner, default build | at least 0 | +2.324 ns by the layout estimate (8.09 ns reached); +1.524 ns with ideal clocks and no repair | `make synth` |
+| cells of the default build, with 7 SRAM macros | none set | 175,617 cells (33,236 registers), 4.78 mm2 | `make synth` |
+| reduced build (2 heads, 64 columns, 1 echo) laid out: setup slack slow / fast | at least 0 | +1.607 / +4.854 ns | `make pnr` |
+| same: hold slack slow / fast | at least 0 | +0.265 / +0.140 ns | `make pnr` |
+| same: cells, area, utilization, wire length | none set | 197,439 cells after routing (153,616 synthesized), 2.87 mm2 of cells plus 0.81 mm2 of macros in a 7.39 mm2 core, 43.5 % outside the macros, 8.22 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
 | line and branch coverage, every RTL file and in total | at least 90 % each | 99.6 % of lines (3,195 of 3,207) and 99.4 % of branches (1,377 of 1,385) over both blocks; the suppressor's files 99.7 % of lines (2,062 of 2,069) and 99.2 % of branches (882 of 889), each at least 97.0 % of lines and 94.8 % of branches (`bsu_window_former.sv`, whose constant function for the job queue's depth runs only during elaboration and counts as uncovered) (per file in `build/coverage/report/report.txt`) | `make coverage` |
