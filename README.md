@@ -285,6 +285,12 @@ weakness, one line each with its reason. The main ones:
   that limit on every head at once, with one entry of margin that the
   regression shows only at three heads. No scene places flushed echoes at
   random, and repeated flushed bursts are run at one head only.
+- A frame's first pixel in row R waits for its frame bank, which frees when
+  the frame two back has left the scorer. By reasoning, a one-head build at
+  R = 1 and four echoes keeps only a few cycles of margin when a 16-column
+  frame follows a cut frame behind a run of four-echo flushed centers at
+  their burst limit, and flushed bursts released at longer intervals than the
+  ones run may exceed what the head holds. No scene runs either case.
 - The latency target cannot be met by a head slower than the reference rate,
   because a center must wait R pixel intervals for its window.
 - The equivalence check of the routed netlist proves a correct netlist equal in
