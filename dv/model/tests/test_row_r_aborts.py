@@ -14,6 +14,8 @@ from bsu_model.ingress import (DISABLE, EXTRA_ECHO, LONG_LINE, SHORT_LINE,
 from bsu_model.model import beat_cycles
 from bsu_model.scenes import SCENES, row_r_aborts
 
+from beat_lists import valid
+
 R1 = Build(1, 64, 1, 1)
 R2 = Build(1, 512, 3, 2)
 ONE_HEAD = [R1, R2]
@@ -75,7 +77,7 @@ class Pixel:
 
     @property
     def valid(self):
-        return sum(Echo.unpack(beat.tdata).valid for beat in self.beats)
+        return valid(Echo.unpack(beat.tdata) for beat in self.beats)
 
 
 @dataclass
