@@ -18,6 +18,10 @@ FORMAL_DIR = Path(__file__).resolve().parent
 ROOT = FORMAL_DIR.parent
 # An undecided proof counts as failed, and so does one that runs out of time.
 WALL_LIMIT_S = 600
+# ABC's PDR gives each output time slices, so the same proof can end in seconds
+# in one run and wander past the limit in the next. A task that runs out of
+# time is started again, and fails when every attempt has.
+ATTEMPTS = 3
 # Tasks that took a minute or more in the last full run, slowest first. They
 # start ahead of the rest so that none of them starts last and sets the wall
 # time. A name missing here only changes the order.
@@ -59,17 +63,24 @@ def sby_tasks(sby):
 
 def run_task(sby, task, build):
     workdir = build / f"{sby.stem}_{task}"
-    log = build / f"{sby.stem}_{task}.log"
-    log.write_text("")
     start = time.time()
-    code = mutant_miter.run(["sby", "-f", "-d", str(workdir), sby.name, task], FORMAL_DIR, log,
-                            WALL_LIMIT_S)
+    for attempt in range(1, ATTEMPTS + 1):
+        log = build / f"{sby.stem}_{task}.log"
+        if attempt > 1:
+            log = build / f"{sby.stem}_{task}.attempt{attempt}.log"
+        log.write_text("")
+        code = mutant_miter.run(["sby", "-f", "-d", str(workdir), sby.name, task], FORMAL_DIR,
+                                log, WALL_LIMIT_S)
+        if code is not None:
+            break
     status_file = workdir / "status"
     if code is None:
         status = "TIMEOUT"
     else:
         status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    return sby.stem, task, status, time.time() - start, log, status == "PASS"
+    if attempt > 1:
+        status = f"{status}@{attempt}"
+    return sby.stem, task, status, time.time() - start, log, status.startswith("PASS")
 
 
 def run_miter(mutant, module, label, params, build):

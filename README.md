@@ -133,7 +133,7 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 
 | Result | Target | Measured | Measured by |
 |---|---|---|---|
-| top-level scenes matching the model bit for bit, both simulators | every scene | 824 of 906 runs pass (453 scene runs x 2 simulators); the 82 failing runs are the 41 listed known issues: 18 scenes that break the rate rule for narrower frames, 22 `burst_echoes_*` scenes beyond the burst limit and the slow-head latency case | `make test` |
+| top-level scenes matching the model bit for bit, both simulators | every scene | 876 of 958 runs pass (479 scene runs x 2 simulators); the 82 failing runs are the 41 listed known issues: 18 scenes that break the rate rule for narrower frames, 22 `burst_echoes_*` scenes beyond the burst limit and the slow-head latency case | `make test` |
 | latency, worst (last record minus two line times), 2 heads x 3 echoes | at most 160 cycles | 146 cycles | `python3 dv/measure.py` |
 | same, 2 heads x 4 echoes | at most 160 cycles | 149 cycles | `python3 dv/measure.py` |
 | same, 4 heads x 3 echoes | at most 160 cycles | 152 cycles | `python3 dv/measure.py` |
@@ -149,18 +149,18 @@ build is NUM_HEADS 2, MAX_COLS 512, ECHOES 3, KERNEL_RADIUS 2.
 | same: cells, area, utilization, wire length | none set | 197,439 cells after routing (153,616 synthesized), 2.87 mm2 of cells plus 0.81 mm2 of macros in a 7.39 mm2 core, 43.5 % outside the macros, 8.22 m | `make pnr` |
 | same: unrouted nets, router DRC violations | none | 0, 0 | `make pnr` |
 | same: routed netlist equal to its RTL; gate-level scene and reset from X | proved; both pass | proved; both pass | `make signoff` |
-| line and branch coverage, every RTL file and in total | at least 90 % each | 99.6 % of lines (3,195 of 3,207) and 99.4 % of branches (1,377 of 1,385) over both blocks; the suppressor's files 99.7 % of lines (2,062 of 2,069) and 99.2 % of branches (882 of 889), each at least 97.0 % of lines and 94.8 % of branches (`bsu_window_former.sv`, whose constant function for the job queue's depth runs only during elaboration and counts as uncovered) (per file in `build/coverage/report/report.txt`) | `make coverage` |
+| line and branch coverage, every RTL file and in total | at least 90 % each | 99.6 % of lines (3,208 of 3,220) and 99.4 % of branches (1,384 of 1,392) over both blocks; the suppressor's files 99.7 % of lines (2,075 of 2,082) and 99.2 % of branches (889 of 896), each at least 97.1 % of lines and 95.1 % of branches (`bsu_window_former.sv`, whose constant function for the job queue's depth runs only during elaboration and counts as uncovered) (per file in `build/coverage/report/report.txt`) | `make coverage` |
 | cover points of the test plan | every point hit | every point hit, two bins waived with reasons | `make coverage` |
 | mutants killed by their tests | at most two waived | 35 of 38 killed (M70 to M74 added for the window's job queue, M75 to M77 the faults of the three retired rows on the lines that now do their jobs), 2 waived with reasons (M08, M23), 1 proved equivalent (M32, `formal/scorer_heads.sby`); 3 rows retired when their lines left the RTL | `make mutants` |
 | formal proofs: scheduler wait bounds, no idle cycle, token order; egress balance, order and pixel integrity; line-store partitions; configuration commit | every property, depth stated | 53 tasks pass; unbounded or bounded per property, with depths and sizes, in `formal/README.rst` | `make formal` |
 
 Coverage per RTL file of the suppressor, from the same `make coverage` run,
-which merged the 530 passing Verilator runs at the top level (412 of the
+which merged the 556 passing Verilator runs at the top level (438 of the
 suppressor, 118 of the engine) and 24 unit runs:
 
 | File | Lines | Branches |
 |---|---|---|
-| `bsu_window_former.sv` | 97.0 % (197 of 203) | 94.8 % (73 of 77) |
+| `bsu_window_former.sv` | 97.1 % (204 of 210) | 95.1 % (77 of 81) |
 | `bsu_window_flush.sv` | 100 % (129) | 98.4 % (63 of 64) |
 | `bsu_window_park.sv` | 100 % (13) | 100 % (8) |
 | `bsu_scorer.sv` | 100 % (330) | 100 % (95) |
@@ -170,15 +170,15 @@ suppressor, 118 of the engine) and 24 unit runs:
 | `bsu_egress_pages.sv` | 100 % (191) | 100 % (88) |
 | `bsu_egress_arbiter.sv` | 100 % (78) | 100 % (42) |
 | `bsu_egress.sv` | 100 % (35) | 100 % (10) |
-| `bsu_regfile_head.sv` | 100 % (149) | 100 % (64) |
+| `bsu_regfile_head.sv` | 100 % (154) | 100 % (67) |
 | `bsu_regfile.sv` | 100 % (59) | 100 % (19) |
 | `bsu_ingress.sv` | 100 % (87) | 100 % (41) |
 | `bsu_classifier.sv` | 100 % (67) | 100 % (34) |
 | `bsu_window_regs.sv` | 100 % (105) | 98.1 % (52 of 53) |
 | `bsu_line_store.sv`, `bsu_sram_1p.sv`, `bsu_fifo.sv` | 100 % (47) | 100 % (25) |
-| `bsu_commit_check.sv` (simulation only) | 100 % (111) | 100 % (52) |
+| `bsu_commit_check.sv` (simulation only) | 100 % (112) | 100 % (52) |
 | `bsu_pkg.sv`, `bsu_reset_sync.sv`, `bsu_top.sv` | 100 % (30) | 100 % (10) |
-| total | 99.7 % (2,062 of 2,069) | 99.2 % (882 of 889) |
+| total | 99.7 % (2,075 of 2,082) | 99.2 % (889 of 896) |
 
 Proofs of `make formal`, with their reach (details and sizes in
 `formal/README.rst`):
