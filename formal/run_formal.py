@@ -19,8 +19,8 @@ ROOT = FORMAL_DIR.parent
 # An undecided proof counts as failed, and so does one that runs out of time.
 WALL_LIMIT_S = 600
 # ABC's PDR gives each output time slices, so the same proof can end in seconds
-# in one run and wander past the limit in the next. A task that runs out of
-# time is started again, and fails when every attempt has.
+# in one run and wander past the limit in the next. A task or miter build that
+# runs out of time is started again, and fails when every attempt has.
 ATTEMPTS = 3
 # Tasks that took a minute or more in the last full run, slowest first. They
 # start ahead of the rest so that none of them starts last and sets the wall
@@ -85,8 +85,16 @@ def run_task(sby, task, build):
 
 def run_miter(mutant, module, label, params, build):
     stem = "miter_" + mutant.ident
-    status, seconds, log = mutant_miter.prove(mutant, module, label, params, build / stem / label)
+    seconds = 0.0
+    for attempt in range(1, ATTEMPTS + 1):
+        status, spent, log = mutant_miter.prove(mutant, module, label, params,
+                                                build / stem / label)
+        seconds += spent
+        if status != "TIMEOUT":
+            break
     ok, word = mutant_miter.verdict(mutant.ident, status)
+    if attempt > 1:
+        word = f"{word}@{attempt}"
     return stem, label, word, seconds, log, ok
 
 
