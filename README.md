@@ -240,14 +240,17 @@ counted as a head error, and each lies outside a limit that the specification
 states: the rate rule for narrower frames or the burst limit of the head
 timing model.
 
-For this landing, `make -k ci` ran on a clean clone of its code with an empty
-home folder in 51 minutes on this eight-core machine, with both blocks in every
-target. Lint, test, elab, coverage, formal (106 tasks) and mutants (74 active
-rows, with the counts per block) passed. In that run the proof of mutant M64
-took 808 of the row's 900 seconds with its tasks one at a time, so the mutant
-runner now runs a named proof's tasks four at a time, and rows M32, M57 and
-M64 were run again with it (`run_mutants.py --only`) and passed, M64 in 257
-seconds. Only documents changed besides.
+For this landing, `make -k ci` ran on a clean clone of its RTL with an empty
+home folder in 96 minutes on this eight-core machine, which other runs shared
+for part of that time. Lint, test, elab and coverage passed. Formal passed 105
+of 106 tasks and mutants 73 of 74 active rows: the proof `egress_path`
+`prove_output` and the miter of M62 at three heads ran out of time, two PDR
+proofs that ended within seconds to minutes in other runs of the same models.
+The formal runner now starts a task or a miter build that runs out of time
+again, up to three attempts. After that change `make formal` passed on a clean
+clone (106 tasks in 11 minutes, none retried) and row M62 passed again
+(`run_mutants.py --only M62`). Besides the runner, only documents and one
+helper call in a model test changed after that CI run.
 
 The histogram engine is new and not released yet. Every unit of its plan is in
 RTL and wired into `bsu_hist_top`, and the engine is tested at the top in both
