@@ -955,7 +955,7 @@ module tb_former;
       if (rst_n) begin
         behind_sweep += int'(u_former.pix_write_gnt && u_former.flush_q);
         abort_waits += int'(u_former.abort_pending && u_former.flush_q);
-        rewinds += int'(u_former.abort_go && u_former.in_frame_q && !u_former.row_r_seen_q);
+        rewinds += int'(u_former.rewind);
         rewinds_behind_flush += int'(u_former.abort_pending && u_former.flush_q &&
                                      u_former.in_frame_q && !u_former.row_r_seen_q);
         empty_aborts += int'(u_former.abort_go && !u_former.in_frame_q);
